@@ -1,0 +1,72 @@
+# Stord-CDC build, lint and test entry points
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := test
+
+BUILD ?= build
+BUILDS := rabin gear
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# simulation builds share one option set
+VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
+	-CFLAGS "-O2 -std=c++17" -Irtl/include
+MODEL_SRCS := $(wildcard dv/model/*.c)
+MODEL_CFLAGS := -O2 -Wall -Wextra -std=c11 -Idv/model
+MODEL_LIBS := -lcrypto
+
+TESTS :=
+UNIT_TESTS :=
+
+.PHONY: all lint elab test test-model test-unit test-top synth model perf mutants clean
+all: lint elab test
+
+# lint: Verilator -Wall and slang on each shipped build
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/sd_$$b.f --top-module sd_top; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) -q -Weverything -Wno-unused-but-set-net -f rtl/sd_$$b.f --top sd_top; \
+	done
+
+# elab: Yosys reads each build whole and fails on latches, loops and bad nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab: $$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -f rtl/sd_$$b.f --top sd_top; script syn/elab.ys" \
+	    || { echo "elab: $$b FAILED"; exit 1; }; \
+	done
+
+test: test-model test-unit test-top
+	@echo "test: all suites ran"
+
+# reference model self-test
+$(BUILD)/model/sd_model_selftest: $(MODEL_SRCS) $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	gcc $(MODEL_CFLAGS) -DSD_MODEL_SELFTEST -o $@ $(MODEL_SRCS) $(MODEL_LIBS)
+
+test-model: $(BUILD)/model/sd_model_selftest
+	$(BUILD)/model/sd_model_selftest
+
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tests/tests.mk
+
+test-unit: $(UNIT_TESTS)
+
+test-top: $(TESTS)
+
+synth:
+	bash syn/synth.sh $(BUILD)/synth
+
+model:
+	bash dv/murphi/run.sh $(BUILD)/murphi
+
+clean:
+	rm -rf $(BUILD)

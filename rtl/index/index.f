@@ -1,0 +1,1 @@
+rtl/index/sd_index.v

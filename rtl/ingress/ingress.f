@@ -1,0 +1,3 @@
+rtl/ingress/sd_ingress.v
+rtl/ingress/sd_context.v
+rtl/ingress/sd_issue.v

@@ -1,0 +1,2 @@
+rtl/loop/sd_loop.v
+rtl/loop/sd_loop_stage.v

@@ -1,0 +1,2 @@
+rtl/record/sd_record.v
+rtl/record/sd_regs.v

@@ -1,0 +1,11 @@
++define+SD_BUILD_GEAR
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/ingress/ingress.f
+rtl/loop/sd_gear_step.v
+-f rtl/loop/loop.f
+-f rtl/staging/staging.f
+-f rtl/sha/sha.f
+-f rtl/index/index.f
+-f rtl/record/record.f
+rtl/sd_top.v

@@ -1,0 +1,2 @@
+rtl/sha/sd_sha_bank.v
+rtl/sha/sd_sha_engine.v

@@ -1,0 +1,2 @@
+rtl/staging/sd_staging.v
+rtl/staging/sd_dispatch.v
