@@ -7,6 +7,7 @@ SHELL := /bin/bash
 BUILD ?= build
 BUILDS := rabin gear
 JOBS ?= $(shell nproc)
+export BUILD
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -53,7 +54,7 @@ $(BUILD)/model/sd_model_selftest: $(MODEL_SRCS) $(wildcard dv/model/*.h)
 	gcc $(MODEL_CFLAGS) -DSD_MODEL_SELFTEST -o $@ $(MODEL_SRCS) $(MODEL_LIBS)
 
 test-model: $(BUILD)/model/sd_model_selftest
-	$(BUILD)/model/sd_model_selftest
+	dv/bin/run_test.sh model_selftest 120 $(BUILD)/model/sd_model_selftest
 
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests/tests.mk

@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan of the block was reviewed before design began by engineers who had no
+part in it, working concrete cases through it. A second review of the plan
+followed later. Each finding below was shown with a failing case, and the
+design carries the fix. The last column names the test or run that covers the
+case, and says so where none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - One stream with a full ring. Chunk A is cut with 4 KiB unread and chunk B
+       gets a second slot. If the builder's first read of B frees ring space,
+       the loop overwrites A's unread bytes and A hashes B's data.
+     - serious, wrong digest
+     - Ring space is released only up to the read position of the oldest live
+       chunk of the stream.
+     - TBD
+   * - R2
+     - The oldest unread byte is in the upper half of a ring word. An 8-byte
+       room test passes and the full-word write (no write mask) overwrites it.
+     - serious, wrong digest
+     - Room is counted in whole 16-byte words and release is rounded down to a
+       word.
+     - TBD
+   * - R3
+     - Two tiny files on one stream close before either chunk has a slot. One
+       close position per stream keeps only the second, and the first file
+       takes the second's end while the second waits forever.
+     - serious, wrong record and hang
+     - Chunk tags are allocated when a chunk opens, and each tag holds its own
+       close position, so closes cannot overwrite each other. Tags are
+       reserved at issue.
+     - TBD
+   * - R4
+     - Files ending in short or empty final beats. Padding without releasing
+       leaks ring space until the stream never gets room and the shared port
+       blocks.
+     - serious, hang
+     - A final beat of 1 to 7 bytes is padded to a half word and released with
+       its chunk. A final beat of zero bytes takes no ring space.
+     - TBD
+   * - R5
+     - A TLAST beat whose kept bytes and residue come to 9 to 15 needs two
+       queue writes through one write port.
+     - build fault, data loss
+     - Exactly 8 sets the final flag on the full beat. 9 to 15 is accepted
+       only with two entries free and holds TREADY low for the second write.
+     - TBD
+   * - R6
+     - An abort squashes the slot but leaves the chunk tag in the order list
+       and the bytes counted in the ring. The ABORT record and every later
+       record of the stream never leave.
+     - serious, hang
+     - The abort marks the open chunk's tag dropped and rewinds the ring write
+       pointer and reservation.
+     - TBD
+   * - R7
+     - C1 is cut at MAX with 4 KiB unhashed and C2 is short and already at the
+       index. An abort that squashes C1 but keeps C2 leaves a hole.
+     - serious, data loss
+     - An abort drops only the open chunk, so the records of an aborted stream
+       are a prefix of its chunks.
+     - TBD
+   * - R8
+     - An equal or same-bucket digest arrives in the cycle an index entry
+       retires. The waiter is never answered, gets a reused entry's locator, or
+       the follower waits forever.
+     - serious, hang or wrong locator
+     - The compare ignores retiring entries, and followers are released by an
+       explicit hand-off.
+     - TBD
+   * - R9
+     - The Gear table is undefined after reset, but TREADY rises at release, so
+       a beat in the first cycle is chunked with garbage.
+     - serious, wrong boundaries
+     - CTRL.ENABLE resets to 0 and holds TREADY low. Configuration is written
+       while ENABLE is clear and the block is idle.
+     - TBD
+   * - R10
+     - After an abort, the beat already presented at the port is taken as a
+       new instance, and the next real stream on that TID is appended to it.
+     - serious, wrong offsets
+     - An abort puts the stream into a drop state until RELEASE.
+     - TBD
+   * - R11
+     - C1 is cut with 4 KiB unhashed and C2 of 2 KiB hashes in a second slot.
+       C2's record waits for C1 far beyond 600 cycles.
+     - serious, missed target
+     - A chunk's final block is not started before the previous chunk of the
+       stream has started its final block. Latency is measured from the start
+       of the block that holds the last byte.
+     - TBD
+   * - R12
+     - Gear stage: table access, a 64-bit add, the masked zero test and the cut
+       select leave about 140 ps for the RAM.
+     - serious if synthesis confirms
+     - The table address is issued two stages ahead and the word is registered
+       before the add.
+     - TBD
+   * - R13
+     - Random data mostly misses. Entries held through their write response
+       keep only 8 to 12 reads outstanding.
+     - serious, missed target
+     - 16 probe entries plus 8 write-back entries that keep the bucket locked
+       and take part in merges.
+     - TBD
+   * - S1
+     - The chunking rules are taken from the plan, and the reference model is
+       written from the same rules. If the deployed software chunker uses
+       another polynomial, start state or match test, every test passes while
+       the cuts differ from stored data.
+     - serious, lost deduplication
+     - Open. The polynomial, Gear table, start state, match test and size rules
+       must be confirmed against the deployed chunker, and its cut lists for
+       sample data added as fixtures.
+     - none yet, see the known issues
+   * - S2
+     - After an abort, the write pointer is rewound into the middle of a ring
+       word whose other half holds the last bytes of a closed, unread chunk.
+       The next full-word write overwrites them. The rewind can also put the
+       write pointer behind the release pointer.
+     - serious, wrong digest
+     - The rewound pointer is rounded up to a whole word. When no closed chunk
+       remains unread, the write and release pointers are set to the same word
+       boundary.
+     - TBD
+   * - S3
+     - An entry is inserted, its NEW record is lost in a reset, and the same
+       data sent again is reported DUPLICATE of a chunk the host never stored.
+     - serious, data loss
+     - The specification states that a reset during traffic invalidates the
+       index, which software must clear or rebuild before enabling the block.
+     - specification only
+   * - S4
+     - An insert write returns SLVERR although memory was updated. A later
+       lookup reports DUPLICATE with a locator that was never announced.
+     - serious, data loss
+     - A write error reports WRITE_ERROR with the assigned locator, which is
+       never reused, and the host stores the chunk under it.
+     - TBD
+   * - S5
+     - An abort squashes the queued tail of a finished instance together with
+       the open one, and one ABORT record stands for two instances. With no
+       open instance, whether an ABORT record follows was undefined.
+     - moderate, wrong pairing
+     - Exactly one ABORT record per stream bit written, with the number of
+       instances squashed.
+     - TBD
+   * - S6
+     - A spill at a chain of CHAIN_LIMIT full buckets links a further bucket,
+       and every later probe of the digest fails the chain limit.
+     - serious, lost entries
+     - The limit is checked before a spill. A full chain of CHAIN_LIMIT
+       buckets gives CHAIN_ERROR without taking a bucket, writing or using a
+       locator.
+     - TBD
