@@ -2,6 +2,8 @@
 #ifndef SD_MODEL_H
 #define SD_MODEL_H
 
+/* Verilator builds the model's .c files with its C++ compiler, so the
+   sources keep to the common subset of C11 and C++17. */
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -53,7 +55,8 @@ void sd_model_gear_write(int index, unsigned long long value);
  * Chunker. Bytes are pushed per stream in stream order, byte 0 of a push in
  * bits 7:0. After sd_model_last or sd_model_abort the stream is a new
  * instance, so sd_model_state and sd_model_position read 0 until the next
- * push.
+ * push. sd_model_pop returns 1 with the oldest record, or 0 and kind -1 when
+ * the stream has none.
  */
 void sd_model_push(int stream, unsigned long long data, int nbytes);
 void sd_model_last(int stream);
@@ -89,10 +92,12 @@ void sd_model_sha256_final(unsigned long long *d0, unsigned long long *d1,
                            unsigned long long *d2, unsigned long long *d3);
 
 /*
- * Index over the model's own sparse memory. sd_model_free_push returns 0
- * when the list holds 32 addresses or the low 7 bits are not zero. A probe
- * returns SD_MODEL_RESULT_STALL when a spill finds the free list empty, and
- * then nothing has changed.
+ * Index over the model's own sparse memory of 64-bit words (the low three
+ * address bits are ignored, unwritten words read 0). sd_model_free_push
+ * returns 0 when the list holds 32 addresses or the low 7 bits are not zero.
+ * A probe returns SD_MODEL_RESULT_STALL when a spill finds the free list
+ * empty. Nothing has changed then, and the probe can simply be repeated
+ * after a push. FREE_EMPTY counts repeated stalls of one digest once.
  */
 void sd_model_index_config(unsigned long long base, int bucket_bits, int chain_limit,
                            unsigned long long locator_next);
@@ -112,8 +117,9 @@ void sd_model_mem_write64(unsigned long long addr, unsigned long long data);
  * call without it reports one fault. Base, BUCKETS and CHAIN_LIMIT come from
  * sd_model_index_config. Chain buckets must have been pushed with
  * sd_model_free_push or named with sd_model_audit_allow. The audit returns
- * the fault count and gives the number of digests found in *entries. Find
- * returns 1 and the locator when the digest is in the image, else 0.
+ * the fault count and gives the number of digests found in *entries. It
+ * walks every home bucket, so BUCKETS must be 24 or less. Find returns 1 and
+ * the locator when the digest is in the image, else 0.
  */
 unsigned long long tb_mem_read64(unsigned long long addr);
 void sd_model_audit_allow(unsigned long long addr);
