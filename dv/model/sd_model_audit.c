@@ -87,7 +87,8 @@ int sd_model_index_audit(unsigned long long *entries)
         unsigned long long bucket = home_bucket;
         int length = 0;
 
-        while (bucket) {
+        /* address 0 is a valid home bucket but never a link */
+        while (length == 0 || bucket) {
             unsigned long long control;
             int valid;
             int entry;
@@ -173,7 +174,7 @@ int sd_model_index_find(unsigned long long d0, unsigned long long d1, unsigned l
     if (export_missing())
         return 0;
 
-    for (length = 0; bucket && length < FIND_CHAIN_MAX; length++) {
+    for (length = 0; (length == 0 || bucket) && length < FIND_CHAIN_MAX; length++) {
         unsigned long long control = read_word(bucket + SD_CONTROL_OFFSET);
         int valid = (int)(control & SD_COUNT_MASK);
         int entry;

@@ -807,6 +807,17 @@ static void test_index(void)
     sd_model_mem_write64(BASE + 120, BASE | 3);
     CHECK(sd_model_index_audit(&entries) >= 1, "chain loop not caught");
 
+    /* a home bucket at address 0 */
+    sd_model_reset(0);
+    sd_model_index_config(0, 1, 8, 0);
+    probe(digests[0], &locator);
+    probe(digests[8], &locator);
+    CHECK(sd_model_mem_read64(120) == 1 && sd_model_mem_read64(128 + 120) == 1, "inserts at base 0");
+    result = sd_model_index_audit(&entries);
+    CHECK(result == 0 && entries == 2, "audit at base 0: %d faults, %llu entries", result, entries);
+    CHECK(sd_model_index_find(digests[0][0], digests[0][1], digests[0][2], digests[0][3], &locator) &&
+              locator == 0, "find at base 0");
+
     /* free list limits */
     sd_model_reset(0);
     CHECK(sd_model_free_push(0x1040) == 0, "misaligned free bucket accepted");
