@@ -392,7 +392,8 @@ The index is an array of 2^BUCKETS buckets of 128 bytes starting at
 INDEX_BASE, plus overflow buckets that software hands to the block through the
 free list. The home bucket of a digest is
 ``INDEX_BASE + index * 128``, where index is the top BUCKETS bits of digest
-bytes 0 to 7 read as a big-endian number (index 0 when BUCKETS is 0).
+bytes 0 to 7 read as a big-endian number (index 0 when BUCKETS is 0). Bucket
+addresses are computed modulo 2^48.
 
 .. list-table:: Bucket layout, little-endian
    :header-rows: 1
@@ -441,7 +442,8 @@ At the end of the chain a miss inserts:
   the result is CHAIN_ERROR. No free bucket is taken, nothing is written and no
   locator is used.
 * Otherwise the probe spills. It takes a bucket from the free list, writes it
-  whole with the digest and locator in entry 0, count 1 and no overflow, waits
+  whole with the digest and locator in entry 0, zeros in entries 1 and 2,
+  count 1 and no overflow, waits
   for that write's response, and then writes the new bucket's address into the
   control word of the old bucket. If the free list is empty, the probe waits
   (IRQ_STATUS.FREE_EMPTY), while other probes continue, until software pushes
@@ -692,7 +694,8 @@ returns. Read LO first, then HI.
      - ABORTS, ABORT records sent
    * - 11
      - 0x158
-     - FREE_EMPTY, spills that found the free list empty, once per probe
+     - FREE_EMPTY, probes that had to wait for the free list, once per probe
+       however long it waits
 
 Interrupts
 ~~~~~~~~~~
