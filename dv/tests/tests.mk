@@ -1,0 +1,40 @@
+# End-to-end tests of sd_top, one Verilator binary per build
+
+TOP_TB_SRCS := dv/tb/sd_tb_if.sv dv/tb/sd_tb_pkg.sv dv/tests/sd_top_tests.sv \
+	dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv
+TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh \
+	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
+TOP_TESTS := single_random segmentation cut_edges max_match final_lengths second_pass \
+	multi_stream index_errors index_chain reset_mid aborts
+TOP_SEED ?= 1
+TOP_TIMEOUT ?= 900
+TOP_ARGS ?=
+
+# the model is built as C, then linked into the simulation
+$(BUILD)/top_%/libsd_model.a: $(MODEL_SRCS) $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)model
+	@for f in $(MODEL_SRCS); do \
+	  gcc $(MODEL_CFLAGS) -c $$f -o $(dir $@)model/$$(basename $$f .c).o || exit 1; \
+	done
+	ar rcs $@ $(dir $@)model/*.o
+
+.PRECIOUS: $(BUILD)/top_%/libsd_model.a $(BUILD)/top_%/obj/Vsd_tb_top
+
+$(BUILD)/top_%/obj/Vsd_tb_top: $(BUILD)/top_%/libsd_model.a $(TOP_TB_DEPS)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module sd_tb_top -Idv/tb -Idv/model \
+	  -f rtl/sd_$*.f $(TOP_TB_SRCS) $(abspath $<) -LDFLAGS -lcrypto \
+	  -Mdir $(BUILD)/top_$*/obj
+
+define TOP_TEST_RULE
+.PHONY: top_$(1)_$(2)
+top_$(1)_$(2): $(BUILD)/top_$(1)/obj/Vsd_tb_top
+	BUILD=$(BUILD) dv/bin/run_test.sh top_$(1)_$(2) $(TOP_TIMEOUT) $$< +TEST=$(2) \
+	  +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_ARGS)
+TESTS += top_$(1)_$(2)
+endef
+
+$(foreach build,rabin gear,$(foreach test,$(TOP_TESTS),$(eval $(call TOP_TEST_RULE,$(build),$(test)))))
+
+.PHONY: top-rabin top-gear
+top-rabin: $(addprefix top_rabin_,$(TOP_TESTS))
+top-gear: $(addprefix top_gear_,$(TOP_TESTS))
