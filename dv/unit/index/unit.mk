@@ -1,0 +1,34 @@
+# Index engine unit bench
+
+INDEX_BUILD := $(BUILD)/index
+INDEX_RTL := rtl/common/sd_ram_1r1w.v rtl/common/sd_ram_1r1w_model.v $(shell cat rtl/index/index.f)
+INDEX_TB := dv/sva/sd_index_checker.sv dv/unit/index/tb_sd_index.sv
+INDEX_TESTS := index_random index_merge index_chain index_free_empty index_errors index_collide \
+	index_inflight index_reset
+
+# The model is C, so it is compiled with gcc and handed to Verilator as an
+# archive. The audit reaches the bench memory through a weak reference, which
+# never pulls the DPI export out of the Verilated archive, so -u asks for it.
+$(INDEX_BUILD)/libsd_model.a: $(MODEL_SRCS) $(wildcard dv/model/*.h)
+	@mkdir -p $(INDEX_BUILD)/model
+	@rm -f $(INDEX_BUILD)/model/*.o $@
+	for src in $(MODEL_SRCS); do \
+	  gcc $(MODEL_CFLAGS) -c $$src -o $(INDEX_BUILD)/model/$$(basename $$src .c).o; \
+	done
+	ar rcs $@ $(INDEX_BUILD)/model/*.o
+
+$(INDEX_BUILD)/Vtb_sd_index: $(INDEX_RTL) $(INDEX_TB) rtl/index/index.f $(wildcard rtl/include/*.vh) \
+		dv/model/sd_model_dpi.svh dv/unit/index/unit.mk $(INDEX_BUILD)/libsd_model.a
+	$(VERILATOR) $(VSIM_FLAGS) -Idv/model +define+SD_BUILD_RABIN \
+	  --top-module tb_sd_index -Mdir $(INDEX_BUILD)/obj -o ../Vtb_sd_index \
+	  $(INDEX_RTL) $(INDEX_TB) $(abspath $(INDEX_BUILD)/libsd_model.a) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" \
+	  >$(INDEX_BUILD)/build.log
+
+unit-index: $(INDEX_BUILD)/Vtb_sd_index
+	@status=0; for t in $(INDEX_TESTS); do \
+	  dv/bin/run_test.sh $$t 300 $< +test=$$t +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	    || status=1; \
+	done; exit $$status
+
+UNIT_TESTS += unit-index
+.PHONY: unit-index
