@@ -27,13 +27,18 @@ UNIT_TESTS :=
 .PHONY: all lint elab test test-model test-unit test-top synth model perf mutants clean
 all: lint elab test
 
-# lint: Verilator -Wall and slang on each shipped build
+# lint: Verilator -Wall and slang on each shipped build. Unused parameters are
+# waived in both tools because every module includes the shared localparam
+# files whole; rtl/lint/verilator.vlt holds the other waivers with reasons.
+LINT_VERILATOR := --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint/verilator.vlt
+LINT_SLANG := -q -Weverything -Wno-unused-parameter --error-limit=0
+
 lint:
 	@for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/sd_$$b.f --top-module sd_top; \
+	  $(VERILATOR) $(LINT_VERILATOR) -f rtl/sd_$$b.f --top-module sd_top; \
 	  echo "lint: slang $$b"; \
-	  $(SLANG) -q -Weverything -Wno-unused-but-set-net -f rtl/sd_$$b.f --top sd_top; \
+	  $(SLANG) $(LINT_SLANG) -Werror -f rtl/sd_$$b.f --top sd_top; \
 	done
 
 # elab: Yosys reads each build whole and fails on latches, loops and bad nets
