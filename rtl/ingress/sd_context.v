@@ -28,10 +28,7 @@ module sd_context (
     output wire [63:0] iss_outgoing
 );
 
-  // Not every shared constant is used by this unit.
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [SD_NUM_STREAMS-1:0] STREAM_ONE = {{(SD_NUM_STREAMS - 1) {1'b0}}, 1'b1};
   localparam [SD_NUM_STREAMS-1:0] STREAM_NONE = {SD_NUM_STREAMS{1'b0}};

@@ -33,10 +33,7 @@ module sd_ingress (
     output reg  [ 3:0] ing_cnt_bytes
 );
 
-  // Not every shared constant is used by this unit.
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BYTE_W = 8;
   localparam integer RESIDUE_BYTES = SD_BEAT_BYTES - 1;

@@ -35,10 +35,7 @@ module sd_issue (
     output wire        front_idle
 );
 
-  // Not every shared constant is used by this unit.
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer GAP_W = 3;
   localparam integer GAP_START = SD_LOOP_STAGES - 1;
