@@ -114,8 +114,11 @@ predecessor). For every later case the front end forwards ``lp_out_*`` into its
 own pipeline registers in the cycle it is valid, so ``iss_*`` is current.
 
 The issue rule guarantees that a stream has at most one beat in the front end
-and loop together, and that a stream's next beat reaches stage 0 no earlier
-than the cycle after its previous beat has been in stage 7.
+and at most one in the loop, and that a stream's next beat reaches stage 0 no
+earlier than the cycle after its previous beat has been in stage 7. The pick
+is five cycles ahead of stage 0, so a stream's next beat is usually in the
+front end while its previous one is still in the loop, which is why the front
+end forwards the write-back.
 
 Loop output
 ~~~~~~~~~~~
