@@ -149,6 +149,8 @@ class sd_env;
     mem.clear();
     sd_model_index_config(cfg.index_base, cfg.bucket_bits, cfg.chain_limit, cfg.locator_next);
     sb.index_reset(cfg.locator_next);
+    sb.index_base = cfg.index_base;
+    sb.bucket_bits = cfg.bucket_bits;
     sb.exact_index = cfg.exact_index;
     next_free = cfg.index_base + (longint'(1) << cfg.bucket_bits) * 128 + 128 * 64;
     free_pushes = 0;
@@ -330,9 +332,9 @@ class sd_env;
       if (entry.news > 0 && entry.write_errors == 0) begin
         if (!sd_model_index_find(entry.digest[63:0], entry.digest[127:64], entry.digest[191:128],
                                  entry.digest[255:192], locator))
-          fail($sformatf("NEW digest %s not found in the index image", key.substr(0, 15)));
+          fail($sformatf("NEW digest %s not found in the index image", digest_text(entry.digest)));
         if (locator != entry.locator)
-          fail($sformatf("digest %s stored with locator %016h, reported %016h", key.substr(0, 15),
+          fail($sformatf("digest %s stored with locator %016h, reported %016h", digest_text(entry.digest),
                          locator, entry.locator));
       end
     end

@@ -22,7 +22,7 @@ class sd_record;
     endcase
     return $sformatf("%s stream %0d offset %0d length %0d reason %0d result %0d count %0d digest %s",
                      kind_name, stream, offset, length, reason, result, count,
-                     hex256(digest).substr(0, 15));
+                     digest_text(digest, 32));
   endfunction
 
   // Decode the eight beats and check the bits that must be zero.

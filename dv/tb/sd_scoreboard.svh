@@ -88,6 +88,36 @@ class sd_scoreboard;
     abort_records = 0;
   endfunction
 
+  // Home bucket address and a dump of the chain in both memory images, for
+  // failure messages.
+  longint unsigned index_base;
+  int              bucket_bits;
+
+  function longint unsigned home_bucket(bit [255:0] digest);
+    bit [63:0] prefix;
+    for (int i = 0; i < 8; i++) prefix[63-8*i-:8] = digest[8*i+:8];
+    if (bucket_bits == 0) return index_base;
+    return (index_base + (prefix >> (64 - bucket_bits)) * 128) & 48'hFFFF_FFFF_FFFF;
+  endfunction
+
+  function string chain_dump(bit [255:0] digest);
+    string text = "";
+    longint unsigned bucket = home_bucket(digest);
+    for (int hop = 0; hop < 4 && bucket != 0; hop++) begin
+      longint unsigned control = mem_view.read64(bucket + 120);
+      text = {text, $sformatf("\n  bucket %012h control %016h (model %016h)", bucket, control,
+                              sd_model_mem_read64(bucket + 120))};
+      for (int e = 0; e < 3; e++)
+        text = {text, $sformatf("\n    entry %0d digest %s locator %016h (model %s %016h)", e,
+                                digest_text({192'h0, mem_view.read64(bucket + 32 * e)}),
+                                mem_view.read64(bucket + 96 + 8 * e),
+                                digest_text({192'h0, sd_model_mem_read64(bucket + 32 * e)}),
+                                sd_model_mem_read64(bucket + 96 + 8 * e))};
+      bucket = control & 64'h0000_FFFF_FFFF_FF80;
+    end
+    return text;
+  endfunction
+
   function void index_reset(longint unsigned base);
     book.delete();
     locator_owner.delete();
@@ -245,7 +275,8 @@ class sd_scoreboard;
                                           r.digest[255:192], model_locator);
       if (model_result == 5) fail({"model index stalled on an empty free list, ", where});
       if (model_result != r.result)
-        fail($sformatf("%s, model result %0d", where, model_result));
+        fail($sformatf("%s, model result %0d, home bucket after the model's probe:%s", where,
+                       model_result, chain_dump(r.digest)));
       if ((r.result <= SD_RESULT_DUPLICATE || r.result == SD_RESULT_WRITE_ERROR) &&
           model_locator != r.locator)
         fail($sformatf("%s, locator %016h, model locator %016h", where, r.locator, model_locator));
@@ -314,7 +345,7 @@ class sd_scoreboard;
       bit clean = entry.read_errors == 0 && entry.write_errors == 0 && entry.chain_errors == 0;
       if (clean && entry.news + entry.duplicates > 0 && entry.news != (entry.preloaded ? 0 : 1))
         fail($sformatf("digest %s reported NEW %0d times and DUPLICATE %0d times",
-                       key.substr(0, 15), entry.news, entry.duplicates));
+                       digest_text(entry.digest), entry.news, entry.duplicates));
     end
     foreach (locator_owner[locator])
       if (locator - locator_base > highest) highest = locator - locator_base;

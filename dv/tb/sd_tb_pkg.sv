@@ -50,6 +50,13 @@ package sd_tb_pkg;
     return $sformatf("%064h", value);
   endfunction
 
+  // Digest bytes in SHA-256 output order, the first eight by default
+  function automatic string digest_text(bit [255:0] digest, int bytes = 8);
+    string text = "";
+    for (int i = 0; i < bytes; i++) text = {text, $sformatf("%02h", digest[8*i+:8])};
+    return text;
+  endfunction
+
   // Random mask with the given number of bits among bits high..low.
   function automatic longint unsigned random_mask(int ones, int high, int low);
     longint unsigned mask = 0;

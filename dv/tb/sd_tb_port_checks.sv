@@ -14,16 +14,24 @@ module sd_tb_port_checks (
     if (!tb.rst_n) reset_age <= 0;
     else if (reset_age < 8) reset_age <= reset_age + 1;
 
+  // At power-up the flops hold random values until the first clock edge in
+  // reset, because an asynchronous reset that starts low has no edge in
+  // simulation, so the reset checks start with the second edge.
   wire in_reset = !tb.rst_n || reset_age < 2;
+  wire check_quiet = in_reset && tb.cycle >= 2;
   wire running = tb.rst_n && reset_age >= 4;
 
   // quiet in reset
   a_reset_quiet :
-  assert property (@(posedge tb.clk) in_reset |->
+  assert property (@(posedge tb.clk) check_quiet |->
                    !tb.s_axis_tready && !tb.pready && !tb.m_axis_tvalid && !tb.m_axi_arvalid &&
                    !tb.m_axi_awvalid && !tb.m_axi_wvalid && !tb.m_axi_rready && !tb.m_axi_bready &&
                    !tb.irq)
-  else fail("a ready, valid or irq output is high in reset");
+  else
+    fail($sformatf("output high in reset: tready %0d pready %0d m_axis_tvalid %0d arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d irq %0d",
+                   $sampled(tb.s_axis_tready), $sampled(tb.pready), $sampled(tb.m_axis_tvalid),
+                   $sampled(tb.m_axi_arvalid), $sampled(tb.m_axi_awvalid), $sampled(tb.m_axi_wvalid),
+                   $sampled(tb.m_axi_rready), $sampled(tb.m_axi_bready), $sampled(tb.irq)));
 
   a_responses_ready :
   assert property (@(posedge tb.clk) running |-> tb.m_axi_rready && tb.m_axi_bready)

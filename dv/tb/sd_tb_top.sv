@@ -80,6 +80,9 @@ module sd_tb_top;
     sd_tb_pkg::test_name = {"top_rabin_", test};
 `endif
     sd_tb_pkg::note($sformatf("seed %0d", seed));
+    // An edge on rst_n, so the asynchronous resets act before the first clock.
+    tb.rst_n = 1'b1;
+    #1;
     tb.rst_n = 1'b0;
     tests = new(tb);
     tests.run(test);

@@ -20,9 +20,11 @@ $(BUILD)/top_%/libsd_model.a: $(MODEL_SRCS) $(wildcard dv/model/*.h)
 
 .PRECIOUS: $(BUILD)/top_%/libsd_model.a $(BUILD)/top_%/obj/Vsd_tb_top
 
+# The model reaches the bench memory through a weak reference, which does not
+# pull the export out of an archive, so the linker is told to keep it.
 $(BUILD)/top_%/obj/Vsd_tb_top: $(BUILD)/top_%/libsd_model.a $(TOP_TB_DEPS)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module sd_tb_top -Idv/tb -Idv/model \
-	  -f rtl/sd_$*.f $(TOP_TB_SRCS) $(abspath $<) -LDFLAGS -lcrypto \
+	  -f rtl/sd_$*.f $(TOP_TB_SRCS) $(abspath $<) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" \
 	  -Mdir $(BUILD)/top_$*/obj
 
 define TOP_TEST_RULE
