@@ -298,6 +298,11 @@ module tb_sd_index;
   int              hit_same_probe;
   int              hit_equal_wb;
   int              hit_same_wb;
+  int              hit_merge_handoff;
+  int              hit_follow_handoff;
+  int              hit_after_handoff;
+  int              hit_equal_ahead;
+  int              hit_same_ahead;
 
   // free buckets
   longint unsigned pool_next;
@@ -462,6 +467,31 @@ module tb_sd_index;
       for (int s = 0; s < 3; s++) if (w.strobe[2*s] == 16'hFFFF) slot = s;
     end
 
+    // strobes exactly on what the write changes
+    for (int b = 0; b < w.beats; b++) begin
+      logic [15:0] expect_strobe;
+      case (step)
+        STEP_LINK: expect_strobe = 16'hFF00;
+        STEP_BUCKET: expect_strobe = 16'hFFFF;
+        default: begin
+          if (b < 6) expect_strobe = b / 2 == slot ? 16'hFFFF : 16'h0000;
+          else if (b == 6) expect_strobe = slot == 0 ? 16'h00FF : (slot == 1 ? 16'hFF00 : 16'h0000);
+          else expect_strobe = slot == 2 ? 16'hFFFF : 16'hFF00;
+        end
+      endcase
+      if (w.strobe[b] != expect_strobe)
+        fail($sformatf("write to %0h beat %0d strobes %04h, expected %04h", w.addr, b, w.strobe[b],
+                       expect_strobe));
+    end
+    if (step == STEP_LINK && (w.addr[6:0] != 7'd112 || w.data[0][65:64] != 2'd3))
+      fail("link write shape");
+    if (step == STEP_BUCKET && (w.data[2] != 0 || w.data[3] != 0 || w.data[4] != 0 ||
+                                w.data[5] != 0 || w.data[6][127:64] != 0 || w.data[7][63:0] != 0 ||
+                                w.data[7][127:64] != 64'd1))
+      fail("new bucket not written whole");
+    if (step == STEP_INSERT && w.data[7][127:64] != 64'(slot + 1))
+      fail("insert control word");
+
     case (step)
       STEP_BUCKET: begin
         d = {w.data[1], w.data[0]};
@@ -510,6 +540,12 @@ module tb_sd_index;
 
   // a write becomes visible when its response is sent
   function automatic void apply_write(input WriteBurst w);
+    if (w.beats == 8 && !(w.strobe[0] == 16'hFFFF && w.strobe[2] == 16'hFFFF)) begin
+      longint unsigned control;
+      control = tb_mem_read64(w.addr + 120);
+      if (w.data[7][65:64] != 2'(control[1:0] + 2'd1) || control[47:7] != 0)
+        fail($sformatf("insert into bucket %0h does not follow its control word %0h", w.addr, control));
+    end
     for (int b = 0; b < w.beats; b++) begin
       for (int half = 0; half < 2; half++) begin
         longint unsigned a;
@@ -646,6 +682,13 @@ module tb_sd_index;
         if (|(dut.entry_live[23:16] & dut.entry_retire[23:16] & dut.equal_b[23:16])) hit_equal_wb++;
         if (|(dut.entry_live[23:16] & dut.entry_retire[23:16] & dut.same_b[23:16] & ~dut.equal_b[23:16]))
           hit_same_wb++;
+        if (dut.handoff && |(dut.merge_into[15:0] & dut.handoff_grant)) hit_merge_handoff++;
+        if (dut.handoff && |(dut.follow_after[15:0] & dut.handoff_grant)) hit_follow_handoff++;
+        if (dut.handoff_last_q && |(dut.equal_b[23:16] | dut.same_b[23:16]) &&
+            |((dut.equal_b[23:16] | dut.same_b[23:16]) & (8'd1 << dut.handoff_last_wb_q)))
+          hit_after_handoff++;
+        if (dut.alloc_last_q && dut.ahead_equal_b) hit_equal_ahead++;
+        if (dut.alloc_last_q && dut.ahead_same_b && !dut.ahead_equal_b) hit_same_ahead++;
       end
 
       // digests
@@ -1122,7 +1165,7 @@ module tb_sd_index;
     start_index(5);
     home = 1;
     for (int offset = -4; offset <= 4; offset++) begin
-      for (int kind = 0; kind < 4; kind++) begin
+      for (int kind = 0; kind < 6; kind++) begin
         logic [255:0] first;
         logic [255:0] follower;
         logic [255:0] chain[$];
@@ -1137,9 +1180,14 @@ module tb_sd_index;
             collide(kind == 0 ? first : follower, offset, 1'b0);
           end
           // an insert retires the write-back entry
-          default: begin
+          2, 3: begin
             hold_first(first, 1'b1);
             collide(kind == 2 ? first : follower, offset, 1'b1);
+          end
+          // a miss hands the probe to a write-back entry
+          default: begin
+            hold_first(first, 1'b0);
+            collide(kind == 4 ? first : follower, offset, 1'b0);
           end
         endcase
         home++;
@@ -1161,11 +1209,28 @@ module tb_sd_index;
         home++;
       end
     end
+    // equal and same-bucket digests back to back
+    digest_pct = 100;
+    for (int n = 0; n < 20; n++) begin
+      logic [255:0] first;
+      first = digest_in(longint'(home));
+      plan.push_back(first);
+      plan.push_back(first);
+      plan.push_back(digest_in(longint'(home + 1)));
+      plan.push_back(digest_in(longint'(home + 1)));
+      home += 2;
+    end
+    wait_settled();
     final_checks(chain_limit);
     $display("index: collisions at retire: equal/probe %0d same/probe %0d equal/wb %0d same/wb %0d",
              hit_equal_probe, hit_same_probe, hit_equal_wb, hit_same_wb);
+    $display("index: at hand-off: merge %0d follow %0d, next cycle %0d; behind the digest ahead: equal %0d same %0d",
+             hit_merge_handoff, hit_follow_handoff, hit_after_handoff, hit_equal_ahead, hit_same_ahead);
     if (hit_equal_probe == 0 || hit_same_probe == 0 || hit_equal_wb == 0 || hit_same_wb == 0)
       fail("a collision in the retire cycle was never produced");
+    if (hit_merge_handoff == 0 || hit_follow_handoff == 0 || hit_after_handoff == 0 ||
+        hit_equal_ahead == 0 || hit_same_ahead == 0)
+      fail("a collision around a hand-off or an allocation was never produced");
   endtask
 
   task automatic test_inflight();
