@@ -1,0 +1,7 @@
+# Mutation runs, each mutant on its own copy of rtl/ under $(BUILD)/mutants
+MUTANTS ?= $(shell tail -n +2 dv/mutants/mutants.tsv | cut -f1)
+MUTANT_TIMEOUT ?= 1800
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) $(MUTANTS)

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+# Run mutants from the table, each on its own copy of rtl/, against its named test.
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+TABLE = "dv/mutants/mutants.tsv"
+ROOT = os.getcwd()
+
+
+def load_table():
+    with open(TABLE) as table:
+        lines = [line.rstrip("\n").split("\t") for line in table if line.strip()]
+    return {row[0]: dict(zip(lines[0], row)) for row in lines[1:]}
+
+
+def make_tree(work):
+    shutil.rmtree(work, ignore_errors=True)
+    tree = os.path.join(work, "tree")
+    os.makedirs(tree)
+    shutil.copytree("rtl", os.path.join(tree, "rtl"))
+    for name in ("dv", "Makefile"):
+        os.symlink(os.path.join(ROOT, name), os.path.join(tree, name))
+    return tree
+
+
+def apply(tree, row):
+    """Put the new text on the mutant's line. Return a note, or None if the line is gone."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None, "file is gone"
+    lines = open(path).read().split("\n")
+    want = int(row["line"])
+    hits = [n for n, line in enumerate(lines, 1) if line.strip() == row["old"]]
+    if not hits:
+        return None, "line is gone"
+
+    # A line that moved is taken at its nearest copy of the old text.
+    hits.sort(key=lambda n: abs(n - want))
+    if len(hits) > 1 and abs(hits[0] - want) == abs(hits[1] - want):
+        return None, f"old text is ambiguous at lines {hits[0]} and {hits[1]}"
+    number = hits[0]
+    line = lines[number - 1]
+    lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
+    with open(path, "w") as out:
+        out.write("\n".join(lines))
+    return number, "" if number == want else f"line moved to {number}"
+
+
+def run_test(tree, out, test, limit):
+    """Build and run one make target in a tree. Return (outcome, detail)."""
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = os.path.join(out, "make.log")
+    os.makedirs(out, exist_ok=True)
+    with open(log, "w") as make_log:
+        try:
+            done = subprocess.run(["make", "-C", tree, f"BUILD={out}", test], env=env,
+                                  stdout=make_log, stderr=subprocess.STDOUT, timeout=limit)
+        except subprocess.TimeoutExpired:
+            return "timeout", f"make ran past {limit} s"
+    make_text = open(log, errors="replace").read()
+    if "No rule to make target" in make_text:
+        return "no bench", f"make has no target {test}"
+
+    results = {}
+    result_dir = os.path.join(out, "results")
+    for name in sorted(os.listdir(result_dir)) if os.path.isdir(result_dir) else []:
+        results[name] = open(os.path.join(result_dir, name)).read().split()[0]
+    if not results:
+        return "build error", last_error(make_text) if done.returncode else "no test ran"
+    if done.returncode == 0 and all(v == "PASS" for v in results.values()):
+        return "pass", f"{len(results)} tests passed"
+
+    # The first failing test decides. Only its own checks, assertions or watchdog count.
+    for name, verdict in results.items():
+        if verdict == "PASS":
+            continue
+        text = open(os.path.join(out, "logs", name + ".log"), errors="replace").read()
+        fail = re.search(r"^SD_TEST_RESULT: FAIL .*$", text, re.M)
+        check = re.search(r"%(Error|Fatal): \S+\.sv:\d+.*$", text, re.M)
+        if fail or check:
+            return "fail", f"{name}: {(fail or check).group(0)[:160]}"
+        if "wall-clock limit" in text:
+            return "timeout", f"{name}: wall-clock limit reached"
+        return "error", f"{name}: {last_error(text)}"
+    return "build error", last_error(make_text)
+
+
+def last_error(text):
+    lines = text.strip().split("\n")
+    errors = [line for line in lines if "%Error" in line] or [line for line in lines if "Error" in line]
+    return (errors or lines)[0][:160]
+
+
+def clean(out):
+    for name in os.listdir(out):
+        if name not in ("logs", "results", "make.log"):
+            path = os.path.join(out, name)
+            shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="+")
+    parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD", "build"), "mutants"))
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--keep", action="store_true")
+    args = parser.parse_args()
+    build = os.path.abspath(args.build)
+    table = load_table()
+    unknown = [i for i in args.ids if i not in table]
+    if unknown:
+        print(f"mutants: not in the table: {' '.join(unknown)}")
+        print(f"0 passed, {len(args.ids)} failed")
+        return 1
+
+    # Every named test must pass on an unmutated copy first, or its kills mean nothing.
+    baseline = {}
+    for test in sorted({table[i]["test"] for i in args.ids}):
+        start = time.time()
+        work = os.path.join(build, "base-" + test)
+        outcome, detail = run_test(make_tree(work), os.path.join(work, "out"), test, args.timeout)
+        baseline[test] = outcome == "pass"
+        print(f"baseline {test}: {outcome} ({detail}) {time.time() - start:.0f}s", flush=True)
+        if not args.keep:
+            shutil.rmtree(os.path.join(work, "tree"))
+            clean(os.path.join(work, "out"))
+
+    killed = failed = 0
+    for mutant in args.ids:
+        row = table[mutant]
+        start = time.time()
+        work = os.path.join(build, mutant)
+        tree = make_tree(work)
+        number, note = apply(tree, row)
+        if not baseline[row["test"]]:
+            verdict, detail = "NOT RUN", f"{row['test']} fails without the mutant"
+        elif number is None:
+            verdict, detail = "NOT RUN", note
+        else:
+            outcome, detail = run_test(tree, os.path.join(work, "out"), row["test"], args.timeout)
+            verdict = {"fail": "KILLED", "pass": "SURVIVED"}.get(outcome, outcome.upper())
+            detail = "; ".join(x for x in (note, detail) if x)
+        killed += verdict == "KILLED"
+        failed += verdict != "KILLED"
+        line = f"{verdict} {mutant} {row['file']}:{row['line']} {row['test']} " \
+               f"{time.time() - start:.0f}s ({detail})"
+        print(line, flush=True)
+        with open(os.path.join(work, "verdict"), "w") as out:
+            out.write(line + "\n")
+        if not args.keep:
+            shutil.rmtree(tree)
+            if os.path.isdir(os.path.join(work, "out")):
+                clean(os.path.join(work, "out"))
+
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
