@@ -1,59 +1,59 @@
 // Bound assertions for the index engine
 module sd_index_checker (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               sha_dig_valid,
-    input logic [        5:0] sha_dig_tag,
-    input logic               idx_dig_ready,
-    input logic               idx_res_valid,
-    input logic [        5:0] idx_res_tag,
-    input logic [        2:0] idx_res_result,
-    input logic [       47:0] m_axi_araddr,
-    input logic [        3:0] m_axi_arid,
-    input logic [        7:0] m_axi_arlen,
-    input logic               m_axi_arvalid,
-    input logic               m_axi_arready,
-    input logic [        3:0] m_axi_rid,
-    input logic               m_axi_rlast,
-    input logic               m_axi_rvalid,
-    input logic               m_axi_rready,
-    input logic [       47:0] m_axi_awaddr,
-    input logic [        3:0] m_axi_awid,
-    input logic [        7:0] m_axi_awlen,
-    input logic               m_axi_awvalid,
-    input logic               m_axi_awready,
-    input logic [      127:0] m_axi_wdata,
-    input logic [       15:0] m_axi_wstrb,
-    input logic               m_axi_wlast,
-    input logic               m_axi_wvalid,
-    input logic               m_axi_wready,
-    input logic [        3:0] m_axi_bid,
-    input logic               m_axi_bvalid,
-    input logic               m_axi_bready,
-    input logic [        5:0] reg_bucket_bits,
-    input logic               reg_free_push,
-    input logic               idx_free_full,
-    input logic [        5:0] idx_free_level,
-    input logic               idx_idle,
+    input logic              clk,
+    input logic              rst_n,
+    input logic              sha_dig_valid,
+    input logic [       5:0] sha_dig_tag,
+    input logic              idx_dig_ready,
+    input logic              idx_res_valid,
+    input logic [       5:0] idx_res_tag,
+    input logic [       2:0] idx_res_result,
+    input logic [      47:0] m_axi_araddr,
+    input logic [       3:0] m_axi_arid,
+    input logic [       7:0] m_axi_arlen,
+    input logic              m_axi_arvalid,
+    input logic              m_axi_arready,
+    input logic [       3:0] m_axi_rid,
+    input logic              m_axi_rlast,
+    input logic              m_axi_rvalid,
+    input logic              m_axi_rready,
+    input logic [      47:0] m_axi_awaddr,
+    input logic [       3:0] m_axi_awid,
+    input logic [       7:0] m_axi_awlen,
+    input logic              m_axi_awvalid,
+    input logic              m_axi_awready,
+    input logic [     127:0] m_axi_wdata,
+    input logic [      15:0] m_axi_wstrb,
+    input logic              m_axi_wlast,
+    input logic              m_axi_wvalid,
+    input logic              m_axi_wready,
+    input logic [       3:0] m_axi_bid,
+    input logic              m_axi_bvalid,
+    input logic              m_axi_bready,
+    input logic [       5:0] reg_bucket_bits,
+    input logic              reg_free_push,
+    input logic              idx_free_full,
+    input logic [       5:0] idx_free_level,
+    input logic              idx_idle,
     // table state
-    input logic [       23:0] entry_live,
-    input logic [       23:0] entry_retire,
-    input logic [       23:0] entry_follower,
-    input logic [     24*4-1:0] entry_follower_probe,
+    input logic [      23:0] entry_live,
+    input logic [      23:0] entry_retire,
+    input logic [      23:0] entry_follower,
+    input logic [  24*4-1:0] entry_follower_probe,
     input logic [24*256-1:0] entry_digest,
-    input logic [       15:0] probe_free,
-    input logic [       15:0] probe_read_request,
-    input logic [        7:0] wb_free,
-    input logic               valid_a,
-    input logic               valid_b,
-    input logic [       23:0] merge_into,
-    input logic [       23:0] equal_b,
-    input logic [       23:0] same_b,
-    input logic               alloc,
-    input logic               handoff,
-    input logic               pop,
-    input logic               free_head_valid,
-    input logic [        4:0] credit
+    input logic [      15:0] probe_free,
+    input logic [      15:0] probe_read_request,
+    input logic [       7:0] wb_free,
+    input logic              valid_a,
+    input logic              valid_b,
+    input logic [      23:0] merge_into,
+    input logic [      23:0] equal_b,
+    input logic [      23:0] same_b,
+    input logic              alloc,
+    input logic              handoff,
+    input logic              pop,
+    input logic              free_head_valid,
+    input logic [       4:0] credit
 );
 
   localparam int ENTRIES = 24;
@@ -62,29 +62,38 @@ module sd_index_checker (
   // AXI handshakes hold until taken
   property hold_ar;
     @(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable({m_axi_araddr, m_axi_arid, m_axi_arlen});
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+        {m_axi_araddr, m_axi_arid, m_axi_arlen}
+    );
   endproperty
   property hold_aw;
     @(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable({m_axi_awaddr, m_axi_awid, m_axi_awlen});
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+        {m_axi_awaddr, m_axi_awid, m_axi_awlen}
+    );
   endproperty
   property hold_w;
-    @(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast});
+    @(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+        {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+    );
   endproperty
 
-  a_hold_ar: assert property (hold_ar);
-  a_hold_aw: assert property (hold_aw);
-  a_hold_w: assert property (hold_w);
+  a_hold_ar :
+  assert property (hold_ar);
+  a_hold_aw :
+  assert property (hold_aw);
+  a_hold_w :
+  assert property (hold_w);
 
   // nothing offered or accepted in reset
-  a_reset_quiet: assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid &&
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid &&
                                   !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
                                   !idx_dig_ready && !idx_res_valid);
 
   // read IDs: one burst per probe entry, 8 beats each
   logic [15:0] read_open;
-  logic [ 2:0] read_beats [16];
+  logic [ 2:0] read_beats[16];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,13 +108,17 @@ module sd_index_checker (
     end
   end
 
-  a_read_id_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                    m_axi_arvalid && m_axi_arready |-> !read_open[m_axi_arid]);
-  a_read_burst: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                  m_axi_arvalid |-> m_axi_arlen == 8'd7 && m_axi_araddr[6:0] == 7'd0);
-  a_read_beat_owner: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_beat_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                       m_axi_rvalid && m_axi_rready |-> read_open[m_axi_rid]);
-  a_read_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                 m_axi_rvalid && m_axi_rready |->
                                 m_axi_rlast == (read_beats[m_axi_rid] == 3'd7));
 
@@ -114,7 +127,7 @@ module sd_index_checker (
   logic       w_in_burst;
   logic [3:0] w_beats;
   logic [7:0] write_open;
-  logic [7:0] aw_lengths[$];
+  logic [7:0] aw_lengths [$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,18 +155,23 @@ module sd_index_checker (
   logic [7:0] w_length;
   assign w_length = aw_lengths.size() != 0 ? aw_lengths[0] : 8'hFF;
 
-  a_write_id: assert property (@(posedge clk) disable iff (!rst_n)
-                               m_axi_awvalid |-> m_axi_awid[3] == 1'b0);
-  a_write_id_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid[3] == 1'b0);
+  a_write_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                     m_axi_awvalid && m_axi_awready |-> !write_open[m_axi_awid[2:0]]);
-  a_write_burst: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                   m_axi_awvalid |-> (m_axi_awlen == 8'd7 && m_axi_awaddr[6:0] == 7'd0) ||
                                                     (m_axi_awlen == 8'd0 && m_axi_awaddr[6:0] == 7'd112));
-  a_w_after_aw: assert property (@(posedge clk) disable iff (!rst_n)
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                  m_axi_wvalid && !w_in_burst |-> aw_ahead != 4'd0);
-  a_w_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
                              m_axi_wvalid |-> m_axi_wlast == ({4'd0, w_beats} == w_length));
-  a_b_owner: assert property (@(posedge clk) disable iff (!rst_n)
+  a_b_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
                               m_axi_bvalid && m_axi_bready |-> write_open[m_axi_bid[2:0]]);
 
   // every accepted digest gets exactly one result
@@ -168,15 +186,17 @@ module sd_index_checker (
     end
   end
 
-  a_tag_unique: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                  sha_dig_valid && idx_dig_ready |-> !tag_open[sha_dig_tag]);
-  a_result_owed: assert property (@(posedge clk) disable iff (!rst_n)
-                                  idx_res_valid |-> tag_open[idx_res_tag]);
-  a_result_code: assert property (@(posedge clk) disable iff (!rst_n)
-                                  idx_res_valid |-> idx_res_result <= 3'd4);
-  a_idle_settled: assert property (@(posedge clk) disable iff (!rst_n)
-                                   idx_idle |-> tag_open == '0);
-  a_dig_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_result_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) idx_res_valid |-> tag_open[idx_res_tag]);
+  a_result_code :
+  assert property (@(posedge clk) disable iff (!rst_n) idx_res_valid |-> idx_res_result <= 3'd4);
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) idx_idle |-> tag_open == '0);
+  a_dig_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                sha_dig_valid && !idx_dig_ready |=> sha_dig_valid);
 
   // table invariants
@@ -209,13 +229,16 @@ module sd_index_checker (
       end
     end
     digest_twice = 1'b0;
-    head_twice = 1'b0;
+    head_twice   = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       for (int f = e + 1; f < ENTRIES; f++) begin
         if (entry_live[e] && entry_live[f]) begin
           if (entry_digest[e*256+:256] == entry_digest[f*256+:256]) digest_twice = 1'b1;
-          if (((key_of(e) ^ key_of(f)) & key_mask) == 0 &&
-              !(e < PROBES && followed[e]) && !(f < PROBES && followed[f]))
+          if (((key_of(
+                  e
+              ) ^ key_of(
+                  f
+              )) & key_mask) == 0 && !(e < PROBES && followed[e]) && !(f < PROBES && followed[f]))
             head_twice = 1'b1;
         end
       end
@@ -223,29 +246,42 @@ module sd_index_checker (
     waiting_reads = |(probe_read_request & followed);
   end
 
-  a_digest_once: assert property (@(posedge clk) disable iff (!rst_n) !digest_twice);
-  a_bucket_one_head: assert property (@(posedge clk) disable iff (!rst_n) !head_twice);
-  a_follower_chain: assert property (@(posedge clk) disable iff (!rst_n) !follower_bad);
-  a_follower_waits: assert property (@(posedge clk) disable iff (!rst_n) !waiting_reads);
-  a_merge_single: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_into));
-  a_alloc_free: assert property (@(posedge clk) disable iff (!rst_n) alloc |-> probe_free != '0);
-  a_handoff_free: assert property (@(posedge clk) disable iff (!rst_n) handoff |-> wb_free != '0);
-  a_credit: assert property (@(posedge clk) disable iff (!rst_n)
-                             int'(credit) == $countones(probe_free) - int'(valid_a) - int'(valid_b));
+  a_digest_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !digest_twice);
+  a_bucket_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_twice);
+  a_follower_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) !follower_bad);
+  a_follower_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) !waiting_reads);
+  a_merge_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_into));
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> probe_free != '0);
+  a_handoff_free :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff |-> wb_free != '0);
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(credit) == $countones(
+      probe_free
+  ) - int'(valid_a) - int'(valid_b));
 
   // free list
-  a_free_push_room: assert property (@(posedge clk) disable iff (!rst_n)
-                                     reg_free_push |-> !idx_free_full);
-  a_free_pop_head: assert property (@(posedge clk) disable iff (!rst_n) pop |-> free_head_valid);
-  a_free_level: assert property (@(posedge clk) disable iff (!rst_n) idx_free_level <= 6'd32);
+  a_free_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_free_push |-> !idx_free_full);
+  a_free_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> free_head_valid);
+  a_free_level :
+  assert property (@(posedge clk) disable iff (!rst_n) idx_free_level <= 6'd32);
 
   // collisions the compare must handle
-  c_equal_retiring: cover property (@(posedge clk) disable iff (!rst_n)
+  c_equal_retiring :
+  cover property (@(posedge clk) disable iff (!rst_n)
                                     valid_b && |(entry_live & entry_retire & equal_b));
-  c_same_retiring: cover property (@(posedge clk) disable iff (!rst_n)
+  c_same_retiring :
+  cover property (@(posedge clk) disable iff (!rst_n)
                                    valid_b && |(entry_live & entry_retire & same_b & ~equal_b));
-  c_merge_handoff: cover property (@(posedge clk) disable iff (!rst_n)
-                                   handoff && |merge_into[15:0]);
+  c_merge_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) handoff && |merge_into[15:0]);
 
 endmodule
 

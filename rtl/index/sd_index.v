@@ -75,7 +75,7 @@ module sd_index (
     output wire         idx_idle
 );
 
-`include "sd_params.vh"
+  `include "sd_params.vh"
 
   localparam integer PROBES = SD_PROBE_ENTRIES;
   localparam integer WBS = SD_WB_ENTRIES;
@@ -88,53 +88,53 @@ module sd_index (
   genvar i;
 
   // probe entry state
-  wire [       PROBES-1:0] probe_free;
-  wire [       PROBES-1:0] probe_live;
-  wire [       PROBES-1:0] probe_retire;
-  wire [       PROBES-1:0] probe_read_request;
-  wire [       PROBES-1:0] probe_handoff_request;
-  wire [   PROBES*256-1:0] probe_digest;
-  wire [     PROBES*6-1:0] probe_tag;
+  wire [         PROBES-1:0] probe_free;
+  wire [         PROBES-1:0] probe_live;
+  wire [         PROBES-1:0] probe_retire;
+  wire [         PROBES-1:0] probe_read_request;
+  wire [         PROBES-1:0] probe_handoff_request;
+  wire [     PROBES*256-1:0] probe_digest;
+  wire [       PROBES*6-1:0] probe_tag;
   wire [PROBES*BUCKET_W-1:0] probe_bucket;
-  wire [       PROBES-1:0] probe_chain;
-  wire [       PROBES-1:0] probe_spill;
-  wire [     PROBES*2-1:0] probe_slot;
-  wire [     PROBES*3-1:0] probe_result;
-  wire [    PROBES*64-1:0] probe_locator;
-  wire [       PROBES-1:0] probe_waiters;
-  wire [     PROBES*6-1:0] probe_head;
-  wire [     PROBES*6-1:0] probe_tail;
-  wire [       PROBES-1:0] probe_follower;
-  wire [     PROBES*4-1:0] probe_follower_probe;
+  wire [         PROBES-1:0] probe_chain;
+  wire [         PROBES-1:0] probe_spill;
+  wire [       PROBES*2-1:0] probe_slot;
+  wire [       PROBES*3-1:0] probe_result;
+  wire [      PROBES*64-1:0] probe_locator;
+  wire [         PROBES-1:0] probe_waiters;
+  wire [       PROBES*6-1:0] probe_head;
+  wire [       PROBES*6-1:0] probe_tail;
+  wire [         PROBES-1:0] probe_follower;
+  wire [       PROBES*4-1:0] probe_follower_probe;
 
   // write-back entry state
-  wire [          WBS-1:0] wb_free;
-  wire [          WBS-1:0] wb_live;
-  wire [          WBS-1:0] wb_retire;
-  wire [          WBS-1:0] wb_pop_request;
-  wire [          WBS-1:0] wb_empty_request;
-  wire [          WBS-1:0] wb_write_request;
-  wire [        WBS*2-1:0] wb_step;
-  wire [      WBS*256-1:0] wb_digest;
-  wire [        WBS*6-1:0] wb_tag;
-  wire [ WBS*BUCKET_W-1:0] wb_bucket;
-  wire [ WBS*BUCKET_W-1:0] wb_new_bucket;
-  wire [        WBS*2-1:0] wb_slot;
-  wire [        WBS*3-1:0] wb_result;
-  wire [       WBS*64-1:0] wb_locator;
-  wire [          WBS-1:0] wb_waiters;
-  wire [        WBS*6-1:0] wb_head;
-  wire [        WBS*6-1:0] wb_tail;
-  wire [          WBS-1:0] wb_follower;
-  wire [        WBS*4-1:0] wb_follower_probe;
+  wire [            WBS-1:0] wb_free;
+  wire [            WBS-1:0] wb_live;
+  wire [            WBS-1:0] wb_retire;
+  wire [            WBS-1:0] wb_pop_request;
+  wire [            WBS-1:0] wb_empty_request;
+  wire [            WBS-1:0] wb_write_request;
+  wire [          WBS*2-1:0] wb_step;
+  wire [        WBS*256-1:0] wb_digest;
+  wire [          WBS*6-1:0] wb_tag;
+  wire [   WBS*BUCKET_W-1:0] wb_bucket;
+  wire [   WBS*BUCKET_W-1:0] wb_new_bucket;
+  wire [          WBS*2-1:0] wb_slot;
+  wire [          WBS*3-1:0] wb_result;
+  wire [         WBS*64-1:0] wb_locator;
+  wire [            WBS-1:0] wb_waiters;
+  wire [          WBS*6-1:0] wb_head;
+  wire [          WBS*6-1:0] wb_tail;
+  wire [            WBS-1:0] wb_follower;
+  wire [          WBS*4-1:0] wb_follower_probe;
 
   // whole table, probes first
-  wire [      ENTRIES-1:0] entry_live;
-  wire [      ENTRIES-1:0] entry_retire;
-  wire [      ENTRIES-1:0] entry_follower;
-  wire [    ENTRIES*4-1:0] entry_follower_probe;
-  wire [    ENTRIES*6-1:0] entry_tail;
-  wire [      ENTRIES-1:0] entry_waiters;
+  wire [        ENTRIES-1:0] entry_live;
+  wire [        ENTRIES-1:0] entry_retire;
+  wire [        ENTRIES-1:0] entry_follower;
+  wire [      ENTRIES*4-1:0] entry_follower_probe;
+  wire [      ENTRIES*6-1:0] entry_tail;
+  wire [        ENTRIES-1:0] entry_waiters;
 
   assign entry_live           = {wb_live, probe_live};
   assign entry_retire         = {wb_retire, probe_retire};
@@ -151,15 +151,15 @@ module sd_index (
   assign accept        = sha_dig_valid && ready_q;
   assign idx_dig_ready = ready_q;
 
-  wire               valid_b;
-  wire [        5:0] tag_b;
-  wire [      255:0] digest_b;
-  wire [ BUCKET_W-1:0] bucket_b;
-  wire [ENTRIES-1:0] equal_raw_b;
-  wire [ENTRIES-1:0] same_raw_b;
-  wire               ahead_equal_b;
-  wire               ahead_same_b;
-  wire               match_busy;
+  wire                valid_b;
+  wire [         5:0] tag_b;
+  wire [       255:0] digest_b;
+  wire [BUCKET_W-1:0] bucket_b;
+  wire [ ENTRIES-1:0] equal_raw_b;
+  wire [ ENTRIES-1:0] same_raw_b;
+  wire                ahead_equal_b;
+  wire                ahead_same_b;
+  wire                match_busy;
 
   sd_index_match u_match (
       .clk                (clk),
@@ -185,13 +185,13 @@ module sd_index (
   // The probe allocated in that cycle takes the direct compare with the
   // digest ahead, and the write-back entry loaded in that cycle takes the
   // compare of the probe it came from, which stage A still saw.
-  reg                alloc_last_q;
-  reg  [        3:0] alloc_last_probe_q;
-  reg                handoff_last_q;
-  reg  [        3:0] handoff_last_probe_q;
-  reg  [        2:0] handoff_last_wb_q;
-  reg  [ENTRIES-1:0] equal_b;
-  reg  [ENTRIES-1:0] same_b;
+  reg               alloc_last_q;
+  reg [        3:0] alloc_last_probe_q;
+  reg               handoff_last_q;
+  reg [        3:0] handoff_last_probe_q;
+  reg [        2:0] handoff_last_wb_q;
+  reg [ENTRIES-1:0] equal_b;
+  reg [ENTRIES-1:0] same_b;
 
   always @(*) begin
     equal_b = equal_raw_b;
@@ -263,24 +263,24 @@ module sd_index (
   end
 
   // probe to write-back hand-off, one per cycle
-  wire [PROBES-1:0] handoff_grant;
-  wire              handoff;
-  wire [   WBS-1:0] handoff_wb;
-  reg  [       3:0] handoff_probe_index;
-  reg  [       2:0] handoff_wb_index;
-  reg  [     255:0] handoff_digest;
-  reg  [       5:0] handoff_tag;
+  wire [  PROBES-1:0] handoff_grant;
+  wire                handoff;
+  wire [     WBS-1:0] handoff_wb;
+  reg  [         3:0] handoff_probe_index;
+  reg  [         2:0] handoff_wb_index;
+  reg  [       255:0] handoff_digest;
+  reg  [         5:0] handoff_tag;
   reg  [BUCKET_W-1:0] handoff_bucket;
-  reg               handoff_spill;
-  reg  [       1:0] handoff_slot;
-  reg               handoff_waiters;
-  reg  [       5:0] handoff_head;
-  reg  [       5:0] handoff_tail;
-  reg               handoff_follower;
-  reg  [       3:0] handoff_follower_probe;
-  reg               handoff_append;
-  reg               handoff_follow;
-  reg  [      63:0] locator_q;
+  reg                 handoff_spill;
+  reg  [         1:0] handoff_slot;
+  reg                 handoff_waiters;
+  reg  [         5:0] handoff_head;
+  reg  [         5:0] handoff_tail;
+  reg                 handoff_follower;
+  reg  [         3:0] handoff_follower_probe;
+  reg                 handoff_append;
+  reg                 handoff_follow;
+  reg  [        63:0] locator_q;
 
   assign handoff    = |probe_handoff_request && |wb_free;
   assign handoff_wb = {WBS{handoff}} & wb_free & (~wb_free + 8'd1);
@@ -412,10 +412,10 @@ module sd_index (
   );
 
   // retired entries to the poster
-  wire           response;
-  wire [    2:0] response_wb;
-  wire           response_error;
-  wire           wr_busy;
+  wire               response;
+  wire [        2:0] response_wb;
+  wire               response_error;
+  wire               wr_busy;
 
   wire [ENTRIES-1:0] post_grant;
   wire               post_busy;
@@ -497,12 +497,12 @@ module sd_index (
   endgenerate
 
   // free list and spill pops
-  wire              free_head_valid;
+  wire                free_head_valid;
   wire [BUCKET_W-1:0] free_head_bucket;
-  wire              free_empty;
-  wire [   WBS-1:0] pop_grant;
-  wire              pop;
-  wire [   WBS-1:0] empty_report;
+  wire                free_empty;
+  wire [     WBS-1:0] pop_grant;
+  wire                pop;
+  wire [     WBS-1:0] empty_report;
 
   assign pop          = free_head_valid && |wb_pop_request;
   assign empty_report = {WBS{free_empty}} & wb_empty_request & (~wb_empty_request + 8'd1);
@@ -653,9 +653,9 @@ module sd_index (
       evt_free_empty_q <= 1'b0;
       idle_q           <= 1'b0;
     end else begin
-      evt_probe_q      <= alloc;
-      evt_merged_q     <= merge;
-      evt_spill_q      <= pop;
+      evt_probe_q <= alloc;
+      evt_merged_q <= merge;
+      evt_spill_q <= pop;
       evt_free_empty_q <= |empty_report;
       idle_q           <= &probe_free && &wb_free && !accept && !match_busy && !rd_busy &&
                           !wr_busy && !post_busy;

@@ -12,7 +12,7 @@ module sd_index_free (
     output wire [ 5:0] free_level
 );
 
-`include "sd_params.vh"
+  `include "sd_params.vh"
 
   localparam integer BUCKET_W = SD_AXI_ADDR_W - 7;
   localparam integer PTR_W = 5;

@@ -32,7 +32,7 @@ module sd_index_match (
     output wire              match_busy
 );
 
-`include "sd_params.vh"
+  `include "sd_params.vh"
 
   localparam integer ENTRIES = SD_PROBE_ENTRIES + SD_WB_ENTRIES;
   localparam integer GROUPS = 16;
@@ -44,9 +44,9 @@ module sd_index_match (
   genvar g;
 
   // configuration derived once
-  reg [KEY_W-1:0] key_mask_q;
-  reg [      5:0] key_shift_q;
-  wire [5:0] bucket_bits;
+  reg  [KEY_W-1:0] key_mask_q;
+  reg  [      5:0] key_shift_q;
+  wire [      5:0] bucket_bits;
 
   assign bucket_bits = cfg_bucket_bits > KEY_BITS ? KEY_BITS : cfg_bucket_bits;
 
@@ -61,9 +61,9 @@ module sd_index_match (
   end
 
   // stage A
-  reg          valid_a_q;
-  reg  [  5:0] tag_a_q;
-  reg  [255:0] digest_a_q;
+  reg              valid_a_q;
+  reg  [      5:0] tag_a_q;
+  reg  [    255:0] digest_a_q;
   wire [KEY_W-1:0] key_a;
 
   always @(posedge clk or negedge rst_n) begin

@@ -35,23 +35,23 @@ module sd_index_post (
     output wire             post_busy
 );
 
-`include "sd_params.vh"
+  `include "sd_params.vh"
 
   localparam integer ENTRIES = SD_PROBE_ENTRIES + SD_WB_ENTRIES;
   localparam integer QUEUE_W = 5;
   localparam integer QUEUE_DEPTH = 32;
   localparam [4:0] FIRST_WB = 5'd16;
 
-  integer e;
+  integer               e;
 
   // retire order queue
-  reg  [        4:0] queue_q       [0:QUEUE_DEPTH-1];
-  reg  [QUEUE_W-1:0] queue_write_q;
-  reg  [QUEUE_W-1:0] queue_read_q;
-  wire [QUEUE_W-1:0] queue_second;
-  wire               queue_empty;
+  reg     [        4:0] queue_q       [0:QUEUE_DEPTH-1];
+  reg     [QUEUE_W-1:0] queue_write_q;
+  reg     [QUEUE_W-1:0] queue_read_q;
+  wire    [QUEUE_W-1:0] queue_second;
+  wire                  queue_empty;
 
-  wire               pick;
+  wire                  pick;
 
   assign queue_second = queue_write_q + 1'b1;
   assign queue_empty  = queue_write_q == queue_read_q;
@@ -77,7 +77,7 @@ module sd_index_post (
       queue_q[queue_write_q] <= {1'b0, post_probe_index};
     end
     if (post_wb_retire) begin
-      queue_q[post_probe_retire ? queue_second : queue_write_q] <= FIRST_WB + {2'd0, post_wb_index};
+      queue_q[post_probe_retire?queue_second : queue_write_q] <= FIRST_WB + {2'd0, post_wb_index};
     end
   end
 
@@ -178,7 +178,7 @@ module sd_index_post (
       evt_index_error_q <= 1'b0;
       evt_chain_error_q <= 1'b0;
     end else begin
-      res_valid_q       <= pick || walk_q;
+      res_valid_q <= pick || walk_q;
       evt_index_error_q <= pick && (pick_result == SD_RESULT_READ_ERROR ||
                                     pick_result == SD_RESULT_WRITE_ERROR);
       evt_chain_error_q <= pick && pick_result == SD_RESULT_CHAIN_ERROR;

@@ -53,8 +53,8 @@ module sd_index_probe (
     output wire [  3:0] probe_follower_probe
 );
 
-`include "sd_params.vh"
-`include "sd_bucket.vh"
+  `include "sd_params.vh"
+  `include "sd_bucket.vh"
 
   localparam [2:0] PROBE_FREE = 3'd0;
   localparam [2:0] PROBE_WAIT = 3'd1;
@@ -68,36 +68,36 @@ module sd_index_probe (
   localparam integer CONTROL_LSB = 64;
   localparam [1:0] BUCKET_FULL = 2'd3;
 
-  reg  [                  2:0] state_q;
-  reg  [                255:0] digest_q;
-  reg  [                  5:0] tag_q;
-  reg  [                 40:0] bucket_q;
-  reg  [                  7:0] chain_length_q;
-  reg                          at_limit_q;
-  reg                          chain_q;
-  reg                          half_equal_q;
-  reg  [                  2:0] match_q;
-  reg                          error_q;
-  reg                          spill_q;
-  reg  [                  1:0] slot_q;
-  reg  [                  2:0] result_q;
-  reg  [                 63:0] locator_q;
-  reg                          waiters_q;
-  reg  [                  5:0] head_q;
-  reg  [                  5:0] tail_q;
-  reg                          follower_q;
-  reg  [                  3:0] follower_probe_q;
+  reg  [                 2:0] state_q;
+  reg  [               255:0] digest_q;
+  reg  [                 5:0] tag_q;
+  reg  [                40:0] bucket_q;
+  reg  [                 7:0] chain_length_q;
+  reg                         at_limit_q;
+  reg                         chain_q;
+  reg                         half_equal_q;
+  reg  [                 2:0] match_q;
+  reg                         error_q;
+  reg                         spill_q;
+  reg  [                 1:0] slot_q;
+  reg  [                 2:0] result_q;
+  reg  [                63:0] locator_q;
+  reg                         waiters_q;
+  reg  [                 5:0] head_q;
+  reg  [                 5:0] tail_q;
+  reg                         follower_q;
+  reg  [                 3:0] follower_probe_q;
 
   // bucket decision on the control beat
-  wire [                  1:0] count;
-  wire                         last_beat;
-  wire                         hit;
-  wire                         hit_late;
-  wire                         read_error;
-  wire                         miss;
-  wire                         end_chain;
-  wire                         end_limit;
-  wire                         end_retire;
+  wire [                 1:0] count;
+  wire                        last_beat;
+  wire                        hit;
+  wire                        hit_late;
+  wire                        read_error;
+  wire                        miss;
+  wire                        end_chain;
+  wire                        end_limit;
+  wire                        end_retire;
   wire [SD_CHAIN_LIMIT_W-1:0] next_length;
 
   assign count = probe_beat_data[CONTROL_LSB+SD_BKT_COUNT_LSB+:SD_BKT_COUNT_W];
@@ -261,24 +261,24 @@ module sd_index_probe (
     end
   end
 
-  assign probe_free            = state_q == PROBE_FREE;
+  assign probe_free = state_q == PROBE_FREE;
   assign probe_live            = state_q == PROBE_WAIT || state_q == PROBE_ISSUE ||
                                  state_q == PROBE_READ || state_q == PROBE_HANDOFF;
-  assign probe_retire          = state_q == PROBE_READ && last_beat && end_retire;
-  assign probe_read_request    = state_q == PROBE_ISSUE;
+  assign probe_retire = state_q == PROBE_READ && last_beat && end_retire;
+  assign probe_read_request = state_q == PROBE_ISSUE;
   assign probe_handoff_request = state_q == PROBE_HANDOFF;
-  assign probe_digest          = digest_q;
-  assign probe_tag             = tag_q;
-  assign probe_bucket          = bucket_q;
-  assign probe_chain           = chain_q;
-  assign probe_spill           = spill_q;
-  assign probe_slot            = slot_q;
-  assign probe_result          = result_q;
-  assign probe_locator         = locator_q;
-  assign probe_waiters         = waiters_q;
-  assign probe_head            = head_q;
-  assign probe_tail            = tail_q;
-  assign probe_follower        = follower_q;
-  assign probe_follower_probe  = follower_probe_q;
+  assign probe_digest = digest_q;
+  assign probe_tag = tag_q;
+  assign probe_bucket = bucket_q;
+  assign probe_chain = chain_q;
+  assign probe_spill = spill_q;
+  assign probe_slot = slot_q;
+  assign probe_result = result_q;
+  assign probe_locator = locator_q;
+  assign probe_waiters = waiters_q;
+  assign probe_head = head_q;
+  assign probe_tail = tail_q;
+  assign probe_follower = follower_q;
+  assign probe_follower_probe = follower_probe_q;
 
 endmodule

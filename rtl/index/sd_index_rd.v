@@ -9,7 +9,7 @@ module sd_index_rd (
     input  wire              rst_n,
     // probe side
     input  wire [      15:0] rd_request,
-    input  wire [16*41-1:0]  rd_bucket,
+    input  wire [ 16*41-1:0] rd_bucket,
     input  wire [      15:0] rd_chain,
     input  wire [16*256-1:0] rd_digest,
     output wire [      15:0] rd_issue,
@@ -39,8 +39,8 @@ module sd_index_rd (
     output wire              m_axi_rready
 );
 
-`include "sd_params.vh"
-`include "sd_bucket.vh"
+  `include "sd_params.vh"
+  `include "sd_bucket.vh"
 
   localparam integer PROBES = SD_PROBE_ENTRIES;
   localparam integer BUCKET_W = 41;
@@ -48,16 +48,16 @@ module sd_index_rd (
   localparam integer GROUP_W = 16;
 
   // read request register
-  reg                 ar_valid_q;
-  reg  [BUCKET_W-1:0] ar_bucket_q;
-  reg  [         3:0] ar_probe_q;
-  reg                 ar_chain_q;
-  wire                ar_load;
-  wire [  PROBES-1:0] grant;
-  reg  [BUCKET_W-1:0] grant_bucket;
-  reg  [         3:0] grant_probe;
-  reg                 grant_chain;
-  integer             p;
+  reg                    ar_valid_q;
+  reg     [BUCKET_W-1:0] ar_bucket_q;
+  reg     [         3:0] ar_probe_q;
+  reg                    ar_chain_q;
+  wire                   ar_load;
+  wire    [  PROBES-1:0] grant;
+  reg     [BUCKET_W-1:0] grant_bucket;
+  reg     [         3:0] grant_probe;
+  reg                    grant_chain;
+  integer                p;
 
   assign ar_load = (!ar_valid_q || m_axi_arready) && |rd_request;
 
@@ -117,7 +117,7 @@ module sd_index_rd (
   reg  [  2:0] r0_index_q;
   reg  [127:0] r0_data_q;
   reg          r0_error_q;
-  reg  [  2:0] beat_count_q [0:PROBES-1];
+  reg  [  2:0] beat_count_q[0:PROBES-1];
   wire         take;
 
   assign take = m_axi_rvalid && ready_q;
@@ -148,7 +148,7 @@ module sd_index_rd (
   end
 
   // partial compare with the owning probe's digest half
-  reg  [        127:0] expect_half;
+  reg  [     127:0] expect_half;
   wire [GROUPS-1:0] group_equal;
   genvar g;
 

@@ -21,7 +21,7 @@ module sd_index_rr #(
     if (!rst_n) begin
       above_q <= {WIDTH{1'b0}};
     end else if (rr_take && |rr_grant) begin
-      above_q <= ~(rr_grant | (rr_grant - {{(WIDTH - 1) {1'b0}}, 1'b1}));
+      above_q <= ~(rr_grant | (rr_grant -{{(WIDTH - 1) {1'b0}}, 1'b1}));
     end
   end
 

@@ -56,7 +56,7 @@ module sd_index_wb (
     output wire [  3:0] wb_follower_probe
 );
 
-`include "sd_params.vh"
+  `include "sd_params.vh"
 
   localparam [1:0] STEP_INSERT = 2'd0;
   localparam [1:0] STEP_BUCKET = 2'd1;
@@ -68,24 +68,24 @@ module sd_index_wb (
   localparam [2:0] WB_WRITE = 3'd3;
   localparam [2:0] WB_POST = 3'd4;
 
-  reg [  2:0] state_q;
-  reg [  1:0] step_q;
-  reg         empty_seen_q;
-  reg [  2:0] result_q;
-  reg [255:0] digest_q;
-  reg [  5:0] tag_q;
-  reg [ 40:0] bucket_q;
-  reg [ 40:0] new_bucket_q;
-  reg [  1:0] slot_q;
-  reg [ 63:0] locator_q;
-  reg         waiters_q;
-  reg [  5:0] head_q;
-  reg [  5:0] tail_q;
-  reg         follower_q;
-  reg [  3:0] follower_probe_q;
+  reg  [  2:0] state_q;
+  reg  [  1:0] step_q;
+  reg          empty_seen_q;
+  reg  [  2:0] result_q;
+  reg  [255:0] digest_q;
+  reg  [  5:0] tag_q;
+  reg  [ 40:0] bucket_q;
+  reg  [ 40:0] new_bucket_q;
+  reg  [  1:0] slot_q;
+  reg  [ 63:0] locator_q;
+  reg          waiters_q;
+  reg  [  5:0] head_q;
+  reg  [  5:0] tail_q;
+  reg          follower_q;
+  reg  [  3:0] follower_probe_q;
 
-  wire        response;
-  wire        last_response;
+  wire         response;
+  wire         last_response;
 
   assign response      = state_q == WB_WRITE && wb_response;
   assign last_response = response && (wb_response_error || step_q != STEP_BUCKET);

@@ -10,12 +10,12 @@ module sd_index_wr (
     input  wire             rst_n,
     // write-back side
     input  wire [      7:0] wr_request,
-    input  wire [    8*2-1:0] wr_step,
-    input  wire [    8*2-1:0] wr_slot,
-    input  wire [   8*41-1:0] wr_bucket,
-    input  wire [   8*41-1:0] wr_new_bucket,
-    input  wire [   8*64-1:0] wr_locator,
-    input  wire [  8*256-1:0] wr_digest,
+    input  wire [  8*2-1:0] wr_step,
+    input  wire [  8*2-1:0] wr_slot,
+    input  wire [ 8*41-1:0] wr_bucket,
+    input  wire [ 8*41-1:0] wr_new_bucket,
+    input  wire [ 8*64-1:0] wr_locator,
+    input  wire [8*256-1:0] wr_digest,
     output wire [      7:0] wr_issue,
     output wire             wr_response,
     output wire [      2:0] wr_response_wb,
@@ -43,8 +43,8 @@ module sd_index_wr (
     output wire             m_axi_bready
 );
 
-`include "sd_params.vh"
-`include "sd_bucket.vh"
+  `include "sd_params.vh"
+  `include "sd_bucket.vh"
 
   localparam integer WBS = SD_WB_ENTRIES;
   localparam integer BUCKET_W = 41;
@@ -61,20 +61,20 @@ module sd_index_wr (
   localparam [15:0] STROBE_HIGH = 16'hFF00;
   localparam [1:0] COUNT_FULL = 2'd3;
 
-  integer w;
+  integer                w;
 
   // write request register
-  reg                 aw_valid_q;
-  reg  [        47:0] aw_addr_q;
-  reg  [         2:0] aw_wb_q;
-  reg                 aw_single_q;
-  wire                aw_load;
-  wire                aw_done;
-  wire [     WBS-1:0] grant;
-  reg  [         2:0] grant_wb;
-  reg  [         1:0] grant_step;
-  reg  [BUCKET_W-1:0] grant_bucket;
-  reg  [BUCKET_W-1:0] grant_new_bucket;
+  reg                    aw_valid_q;
+  reg     [        47:0] aw_addr_q;
+  reg     [         2:0] aw_wb_q;
+  reg                    aw_single_q;
+  wire                   aw_load;
+  wire                   aw_done;
+  wire    [     WBS-1:0] grant;
+  reg     [         2:0] grant_wb;
+  reg     [         1:0] grant_step;
+  reg     [BUCKET_W-1:0] grant_bucket;
+  reg     [BUCKET_W-1:0] grant_new_bucket;
 
   assign aw_load = (!aw_valid_q || m_axi_awready) && |wr_request;
   assign aw_done = aw_valid_q && m_axi_awready;
@@ -135,7 +135,7 @@ module sd_index_wr (
   assign m_axi_awvalid = aw_valid_q;
 
   // W order queue, one slot per write-back entry
-  reg  [2:0] queue_q        [0:WBS-1];
+  reg  [2:0] queue_q       [0:WBS-1];
   reg  [2:0] queue_write_q;
   reg  [2:0] queue_read_q;
   reg  [3:0] queue_count_q;
@@ -313,9 +313,9 @@ module sd_index_wr (
     end
   end
 
-  assign m_axi_bready      = b_ready_q;
-  assign wr_response       = b_valid_q;
-  assign wr_response_wb    = b_wb_q;
+  assign m_axi_bready = b_ready_q;
+  assign wr_response = b_valid_q;
+  assign wr_response_wb = b_wb_q;
   assign wr_response_error = b_error_q;
   assign wr_busy = aw_valid_q || queue_count_q != 4'd0 || burst_q || w_valid_q || b_valid_q;
 

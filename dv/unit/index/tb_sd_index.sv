@@ -2,8 +2,8 @@
 
 module tb_sd_index;
 
-`define SD_MODEL_TB_MEM
-`include "sd_model_dpi.svh"
+  `define SD_MODEL_TB_MEM
+  `include "sd_model_dpi.svh"
 
   localparam logic [2:0] RES_NEW = 3'd0;
   localparam logic [2:0] RES_DUPLICATE = 3'd1;
@@ -223,7 +223,7 @@ module tb_sd_index;
   // a random digest whose home bucket is the given index
   function automatic logic [255:0] digest_in(input longint unsigned index);
     logic [255:0] d;
-    logic [31:0] key;
+    logic [ 31:0] key;
     d = random_digest();
     if (bucket_bits != 0) begin
       key = key_of(d);
@@ -238,76 +238,76 @@ module tb_sd_index;
   endfunction
 
   // scoreboard state
-  logic [255:0]    tag_digest[64];
-  bit              tag_busy[64];
-  int              free_tags[$];
-  logic [255:0]    plan[$];
-  longint unsigned locator_of[string];
-  logic [255:0]    digest_named[string];
-  longint unsigned locator_used[longint unsigned];
-  int              accepted;
-  int              results;
-  int              count_new;
-  int              count_duplicate;
-  int              count_read_error;
-  int              count_write_error;
-  int              count_chain_error;
-  int              preloaded;
-  int              image_expected;
+  logic            [255:0] tag_digest        [64];
+  bit                      tag_busy          [64];
+  int                      free_tags         [ $];
+  logic            [255:0] plan              [ $];
+  longint unsigned         locator_of        [string];
+  logic            [255:0] digest_named      [string];
+  longint unsigned         locator_used      [longint unsigned];
+  int                      accepted;
+  int                      results;
+  int                      count_new;
+  int                      count_duplicate;
+  int                      count_read_error;
+  int                      count_write_error;
+  int                      count_chain_error;
+  int                      preloaded;
+  int                      image_expected;
 
   // injected errors
   class WriteError;
-    string           digest;
-    int              step;
-    bit              applied;
-    bit              replayed;
+    string digest;
+    int    step;
+    bit    applied;
+    bit    replayed;
   endclass
-  WriteError       write_error_of[longint unsigned];
-  int              read_error_home[longint unsigned];
-  int              injected_read;
-  int              injected_chain;
-  int              injected_insert;
-  int              injected_bucket;
-  int              injected_link;
+  WriteError               write_error_of     [longint unsigned];
+  int                      read_error_home    [longint unsigned];
+  int                      injected_read;
+  int                      injected_chain;
+  int                      injected_insert;
+  int                      injected_bucket;
+  int                      injected_link;
 
   // new buckets seen, so a link can be traced to its digest
-  logic [255:0]    bucket_digest[longint unsigned];
-  longint unsigned bucket_locator[longint unsigned];
+  logic            [255:0] bucket_digest      [longint unsigned];
+  longint unsigned         bucket_locator     [longint unsigned];
 
   // event pulses
-  int              evt_probe;
-  int              evt_merged;
-  int              evt_read;
-  int              evt_chain_read;
-  int              evt_spill;
-  int              evt_free_empty;
-  int              evt_index_error;
-  int              evt_chain_error;
-  int              seen_reads;
-  int              seen_chain_reads;
-  int              seen_bucket_writes;
+  int                      evt_probe;
+  int                      evt_merged;
+  int                      evt_read;
+  int                      evt_chain_read;
+  int                      evt_spill;
+  int                      evt_free_empty;
+  int                      evt_index_error;
+  int                      evt_chain_error;
+  int                      seen_reads;
+  int                      seen_chain_reads;
+  int                      seen_bucket_writes;
 
   // reads in flight, sampled while digests wait at the port
-  int              reads_open;
-  longint unsigned backlog_cycles;
-  longint unsigned backlog_reads;
-  longint unsigned backlog_probes;
+  int                      reads_open;
+  longint unsigned         backlog_cycles;
+  longint unsigned         backlog_reads;
+  longint unsigned         backlog_probes;
 
   // collision coverage from the table
-  int              hit_equal_probe;
-  int              hit_same_probe;
-  int              hit_equal_wb;
-  int              hit_same_wb;
-  int              hit_merge_handoff;
-  int              hit_follow_handoff;
-  int              hit_after_handoff;
-  int              hit_equal_ahead;
-  int              hit_same_ahead;
+  int                      hit_equal_probe;
+  int                      hit_same_probe;
+  int                      hit_equal_wb;
+  int                      hit_same_wb;
+  int                      hit_merge_handoff;
+  int                      hit_follow_handoff;
+  int                      hit_after_handoff;
+  int                      hit_equal_ahead;
+  int                      hit_same_ahead;
 
   // free buckets
-  longint unsigned pool_next;
-  int              push_wait;
-  int              pushes;
+  longint unsigned         pool_next;
+  int                      push_wait;
+  int                      pushes;
 
   // model replay of every posted result
   function automatic int model_probe(input logic [255:0] d, output longint unsigned loc);
@@ -324,7 +324,8 @@ module tb_sd_index;
     return code;
   endfunction
 
-  function automatic void check_result(input int tag, input logic [2:0] code, input longint unsigned loc);
+  function automatic void check_result(input int tag, input logic [2:0] code,
+                                       input longint unsigned loc);
     logic [255:0] d;
     string key;
     int expect_code;
@@ -341,7 +342,8 @@ module tb_sd_index;
       RES_READ_ERROR: begin
         count_read_error++;
         if (!read_error_home.exists(home_of(d)))
-          fail($sformatf("READ_ERROR for tag %0d without an injected read error on its chain", tag));
+          fail($sformatf("READ_ERROR for tag %0d without an injected read error on its chain", tag
+               ));
         if (loc != 0) fail("READ_ERROR with a locator");
       end
       RES_WRITE_ERROR: begin
@@ -353,8 +355,9 @@ module tb_sd_index;
             write_error_of[loc].step != STEP_BUCKET) begin
           // the write landed, so the entry is in the image
           write_error_of[loc].replayed = 1'b1;
-          if (model_probe(d, model_loc) != RES_NEW) fail("applied write error not an insert in the model");
-          locator_of[key] = loc;
+          if (model_probe(d, model_loc) != RES_NEW)
+            fail("applied write error not an insert in the model");
+          locator_of[key]   = loc;
           digest_named[key] = d;
           image_expected++;
         end
@@ -362,13 +365,14 @@ module tb_sd_index;
       RES_NEW, RES_DUPLICATE, RES_CHAIN_ERROR: begin
         expect_code = model_probe(d, model_loc);
         if (int'(code) != expect_code)
-          fail($sformatf("tag %0d digest %s: result %0d, model %0d", tag, key.substr(0, 15), code,
-                         expect_code));
+          fail($sformatf(
+               "tag %0d digest %s: result %0d, model %0d", tag, key.substr(0, 15), code, expect_code
+               ));
         if (code == RES_NEW) begin
           count_new++;
           if (locator_used.exists(loc)) fail($sformatf("locator %0h used twice", loc));
           locator_used[loc] = 1;
-          locator_of[key] = loc;
+          locator_of[key]   = loc;
           digest_named[key] = d;
           image_expected++;
         end else if (code == RES_DUPLICATE) begin
@@ -386,31 +390,31 @@ module tb_sd_index;
 
   // bucket reads
   class ReadBurst;
-    int              id;
-    longint unsigned addr;
-    int              sent;
-    longint unsigned due;
-    logic [127:0]    data[8];
-    logic [1:0]      resp[8];
+    int                      id;
+    longint unsigned         addr;
+    int                      sent;
+    longint unsigned         due;
+    logic            [127:0] data [8];
+    logic            [  1:0] resp [8];
   endclass
 
   // bucket writes
   class WriteBurst;
-    int              id;
-    longint unsigned addr;
-    int              beats;
-    int              got;
-    longint unsigned due;
-    logic [127:0]    data[8];
-    logic [15:0]     strobe[8];
-    logic [1:0]      resp;
-    bit              apply;
+    int                      id;
+    longint unsigned         addr;
+    int                      beats;
+    int                      got;
+    longint unsigned         due;
+    logic            [127:0] data  [8];
+    logic            [ 15:0] strobe[8];
+    logic            [  1:0] resp;
+    bit                      apply;
   endclass
 
-  ReadBurst  reads[$];
-  ReadBurst  read_ready[$];
+  ReadBurst reads[$];
+  ReadBurst read_ready[$];
   WriteBurst write_ready[$];
-  ReadBurst  read_current;
+  ReadBurst read_current;
   WriteBurst writes_open[$];
   WriteBurst writes_done[$];
   WriteBurst write_current;
@@ -471,7 +475,7 @@ module tb_sd_index;
     for (int b = 0; b < w.beats; b++) begin
       logic [15:0] expect_strobe;
       case (step)
-        STEP_LINK: expect_strobe = 16'hFF00;
+        STEP_LINK:   expect_strobe = 16'hFF00;
         STEP_BUCKET: expect_strobe = 16'hFFFF;
         default: begin
           if (b < 6) expect_strobe = b / 2 == slot ? 16'hFFFF : 16'h0000;
@@ -480,8 +484,13 @@ module tb_sd_index;
         end
       endcase
       if (w.strobe[b] != expect_strobe)
-        fail($sformatf("write to %0h beat %0d strobes %04h, expected %04h", w.addr, b, w.strobe[b],
-                       expect_strobe));
+        fail($sformatf(
+             "write to %0h beat %0d strobes %04h, expected %04h",
+             w.addr,
+             b,
+             w.strobe[b],
+             expect_strobe
+             ));
     end
     if (step == STEP_LINK && (w.addr[6:0] != 7'd112 || w.data[0][65:64] != 2'd3))
       fail("link write shape");
@@ -489,8 +498,7 @@ module tb_sd_index;
                                 w.data[5] != 0 || w.data[6][127:64] != 0 || w.data[7][63:0] != 0 ||
                                 w.data[7][127:64] != 64'd1))
       fail("new bucket not written whole");
-    if (step == STEP_INSERT && w.data[7][127:64] != 64'(slot + 1))
-      fail("insert control word");
+    if (step == STEP_INSERT && w.data[7][127:64] != 64'(slot + 1)) fail("insert control word");
 
     case (step)
       STEP_BUCKET: begin
@@ -508,7 +516,7 @@ module tb_sd_index;
       end
       default: begin
         if (slot < 0) fail("insert write without a digest");
-        d = {w.data[2*slot+1], w.data[2*slot]};
+        d   = {w.data[2*slot+1], w.data[2*slot]};
         loc = slot == 2 ? w.data[7][63:0] : (slot == 1 ? w.data[6][127:64] : w.data[6][63:0]);
       end
     endcase
@@ -518,7 +526,7 @@ module tb_sd_index;
       STEP_LINK: error = chance(error_link_pct);
       default: error = chance(error_insert_pct);
     endcase
-    w.resp = error ? SLVERR : OKAY;
+    w.resp  = error ? SLVERR : OKAY;
     w.apply = !error || chance(error_apply_pct);
     if (error) begin
       WriteError e;
@@ -544,7 +552,8 @@ module tb_sd_index;
       longint unsigned control;
       control = tb_mem_read64(w.addr + 120);
       if (w.data[7][65:64] != 2'(control[1:0] + 2'd1) || control[47:7] != 0)
-        fail($sformatf("insert into bucket %0h does not follow its control word %0h", w.addr, control));
+        fail($sformatf(
+             "insert into bucket %0h does not follow its control word %0h", w.addr, control));
     end
     for (int b = 0; b < w.beats; b++) begin
       for (int half = 0; half < 2; half++) begin
@@ -561,8 +570,8 @@ module tb_sd_index;
     if (w.beats == 1) begin
       longint unsigned next;
       next = {16'd0, w.data[0][111:71], 7'd0};
-      chain_home[next] = is_home(w.addr - 112) ? w.addr - 112 :
-          (chain_home.exists(w.addr - 112) ? chain_home[w.addr - 112] : 64'd0);
+      chain_home[next] = is_home(w.addr - 112) ?
+          w.addr - 112 : (chain_home.exists(w.addr - 112) ? chain_home[w.addr-112] : 64'd0);
     end
   endfunction
 
@@ -622,7 +631,8 @@ module tb_sd_index;
         read_current.sent++;
         if (m_axi_rlast) begin
           reads_open--;
-          foreach (reads[i]) if (reads[i] == read_current) begin
+          foreach (reads[i])
+          if (reads[i] == read_current) begin
             reads.delete(i);
             break;
           end
@@ -654,7 +664,8 @@ module tb_sd_index;
       end
       if (m_axi_bvalid && m_axi_bready) begin
         if (write_current.resp == OKAY || write_current.apply) apply_write(write_current);
-        foreach (writes_done[i]) if (writes_done[i] == write_current) begin
+        foreach (writes_done[i])
+        if (writes_done[i] == write_current) begin
           writes_done.delete(i);
           break;
         end
@@ -715,12 +726,13 @@ module tb_sd_index;
         pick = null;
         read_ready.delete();
         foreach (reads[i]) begin
-          if (reads[i].due <= cycle && !(read_gate && reads[i].sent == 7)) read_ready.push_back(reads[i]);
+          if (reads[i].due <= cycle && !(read_gate && reads[i].sent == 7))
+            read_ready.push_back(reads[i]);
         end
         if (!interleave && read_current != null) begin
           foreach (read_ready[i]) if (read_ready[i] == read_current) pick = read_current;
         end else if (read_ready.size() != 0) begin
-          pick = read_ready[$urandom_range(read_ready.size() - 1, 0)];
+          pick = read_ready[$urandom_range(read_ready.size()-1, 0)];
         end
         if (pick != null) begin
           read_current = pick;
@@ -738,9 +750,10 @@ module tb_sd_index;
       next_bresp  = m_axi_bresp;
       if (!next_bvalid && !response_gate && chance(bvalid_pct)) begin
         write_ready.delete();
-        foreach (writes_done[i]) if (writes_done[i].due <= cycle) write_ready.push_back(writes_done[i]);
+        foreach (writes_done[i])
+        if (writes_done[i].due <= cycle) write_ready.push_back(writes_done[i]);
         if (write_ready.size() != 0) begin
-          write_current = write_ready[$urandom_range(write_ready.size() - 1, 0)];
+          write_current = write_ready[$urandom_range(write_ready.size()-1, 0)];
           next_bvalid = 1'b1;
           next_bid = 4'(write_current.id);
           next_bresp = write_current.resp;
@@ -841,7 +854,7 @@ module tb_sd_index;
     reads.delete();
     writes_open.delete();
     writes_done.delete();
-    read_current = null;
+    read_current  = null;
     write_current = null;
     free_tags.delete();
     for (int t = 0; t < 64; t++) begin
@@ -909,7 +922,7 @@ module tb_sd_index;
                                input longint unsigned loc);
     for (int w = 0; w < 4; w++) image_write64(bucket + 32 * slot + 8 * w, d[64*w+:64]);
     image_write64(bucket + 96 + 8 * slot, loc);
-    locator_of[name_of(d)] = loc;
+    locator_of[name_of(d)]   = loc;
     digest_named[name_of(d)] = d;
     preloaded++;
     image_expected++;
@@ -925,7 +938,7 @@ module tb_sd_index;
                                output logic [255:0] stored[$]);
     longint unsigned bucket;
     longint unsigned home;
-    home = index_base + home_index * 128;
+    home   = index_base + home_index * 128;
     bucket = home;
     for (int b = 0; b < buckets; b++) begin
       longint unsigned next;
@@ -969,27 +982,35 @@ module tb_sd_index;
       d = digest_named[key];
       if (!sd_model_index_find(d[63:0], d[127:64], d[191:128], d[255:192], loc))
         fail($sformatf("digest %s missing from the image", key.substr(0, 15)));
-      if (loc != locator_of[key]) fail($sformatf("digest %s stored with locator %0h", key.substr(0, 15), loc));
+      if (loc != locator_of[key])
+        fail($sformatf("digest %s stored with locator %0h", key.substr(0, 15), loc));
     end
 
     assigned = idx_locator_next - locator_start;
     if (assigned != longint'(locator_used.size()))
       fail($sformatf("%0d locators assigned, %0d reported", assigned, locator_used.size()));
     foreach (locator_used[loc])
-      if (loc < locator_start || loc >= idx_locator_next) fail($sformatf("locator %0h out of range", loc));
+      if (loc < locator_start || loc >= idx_locator_next)
+        fail($sformatf("locator %0h out of range", loc));
 
     if (evt_probe + evt_merged != accepted) fail("probe and merge events do not add up");
-    if (evt_read != seen_reads) fail($sformatf("%0d read events for %0d reads", evt_read, seen_reads));
+    if (evt_read != seen_reads)
+      fail($sformatf("%0d read events for %0d reads", evt_read, seen_reads));
     if (evt_chain_read != seen_chain_reads) fail("chain read events");
     if (evt_spill != seen_bucket_writes) fail("spill events");
     if (evt_index_error != injected_read + injected_chain + injected_insert + injected_bucket + injected_link)
-      fail($sformatf("%0d index error events for %0d injected errors", evt_index_error,
-                     injected_read + injected_chain + injected_insert + injected_bucket + injected_link));
+      fail($sformatf(
+           "%0d index error events for %0d injected errors",
+           evt_index_error,
+           injected_read + injected_chain + injected_insert + injected_bucket + injected_link
+           ));
     if ((evt_chain_error == 0) != (count_chain_error == 0)) fail("chain error events");
     if (results != accepted) fail("results missing");
 
-    $display("index: %0d digests, NEW %0d, DUPLICATE %0d, READ_ERROR %0d, WRITE_ERROR %0d, CHAIN_ERROR %0d",
-             accepted, count_new, count_duplicate, count_read_error, count_write_error, count_chain_error);
+    $display(
+        "index: %0d digests, NEW %0d, DUPLICATE %0d, READ_ERROR %0d, WRITE_ERROR %0d, CHAIN_ERROR %0d",
+        accepted, count_new, count_duplicate, count_read_error, count_write_error,
+        count_chain_error);
     $display("index: %0d merged, %0d reads (%0d chain), %0d spills, %0d free-empty, %0d cycles",
              evt_merged, evt_read, evt_chain_read, evt_spill, evt_free_empty, cycle);
   endtask
@@ -999,7 +1020,7 @@ module tb_sd_index;
     logic [255:0] sent[$];
     start_index(5);
     for (int n = 0; n < 3000; n++) begin
-      if (sent.size() != 0 && chance(40)) plan.push_back(sent[$urandom_range(sent.size() - 1, 0)]);
+      if (sent.size() != 0 && chance(40)) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);
       else begin
         logic [255:0] d;
         d = random_digest();
@@ -1020,7 +1041,7 @@ module tb_sd_index;
     start_index(5);
     for (int n = 0; n < 12; n++) pool.push_back(random_digest());
     for (int n = 0; n < 1500; n++) begin
-      if (chance(80)) plan.push_back(pool[$urandom_range(pool.size() - 1, 0)]);
+      if (chance(80)) plan.push_back(pool[$urandom_range(pool.size()-1, 0)]);
       else plan.push_back(random_digest());
     end
     final_checks(chain_limit);
@@ -1029,7 +1050,7 @@ module tb_sd_index;
 
   task automatic test_chain();
     logic [255:0] stored[$];
-    logic [255:0] sent[$];
+    logic [255:0] sent  [$];
     bucket_bits = 2;
     chain_limit = 6;
     start_index(5);
@@ -1038,8 +1059,8 @@ module tb_sd_index;
     for (int n = 0; n < 800; n++) begin
       int pick;
       pick = int'($urandom_range(9, 0));
-      if (pick < 2) plan.push_back(stored[$urandom_range(stored.size() - 1, 0)]);
-      else if (pick < 4 && sent.size() != 0) plan.push_back(sent[$urandom_range(sent.size() - 1, 0)]);
+      if (pick < 2) plan.push_back(stored[$urandom_range(stored.size()-1, 0)]);
+      else if (pick < 4 && sent.size() != 0) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);
       else begin
         logic [255:0] d;
         d = digest_in(longint'($urandom_range(3, 0)));
@@ -1048,7 +1069,8 @@ module tb_sd_index;
       end
     end
     final_checks(255);
-    if (count_chain_error == 0 || evt_spill == 0 || evt_chain_read == 0) fail("chains not exercised");
+    if (count_chain_error == 0 || evt_spill == 0 || evt_chain_read == 0)
+      fail("chains not exercised");
   endtask
 
   task automatic test_free_empty();
@@ -1071,7 +1093,7 @@ module tb_sd_index;
       preload_chain(longint'(h), 1, chain);
       foreach (chain[i]) stored.push_back(chain[i]);
     end
-    for (int n = 0; n < 20; n++) plan.push_back(stored[$urandom_range(stored.size() - 1, 0)]);
+    for (int n = 0; n < 20; n++) plan.push_back(stored[$urandom_range(stored.size()-1, 0)]);
     for (int h = 12; h < 16; h++) begin
       plan.push_back(digest_in(longint'(h)));
       plan.push_back(digest_in(longint'(h)));
@@ -1080,7 +1102,8 @@ module tb_sd_index;
     clock(1000);
     spills_waiting = 64 - free_tags.size();
     if (spills_waiting != 5) fail($sformatf("%0d digests waiting instead of 5", spills_waiting));
-    if (evt_free_empty != 5) fail($sformatf("%0d free-empty events for 5 waiting spills", evt_free_empty));
+    if (evt_free_empty != 5)
+      fail($sformatf("%0d free-empty events for 5 waiting spills", evt_free_empty));
     if (seen_bucket_writes != 0) fail("spill written without a free bucket");
     // one bucket at a time
     for (int k = 1; k <= 5; k++) begin
@@ -1106,7 +1129,7 @@ module tb_sd_index;
     error_link_pct = 8;
     start_index(5);
     for (int n = 0; n < 2500; n++) begin
-      if (sent.size() != 0 && chance(35)) plan.push_back(sent[$urandom_range(sent.size() - 1, 0)]);
+      if (sent.size() != 0 && chance(35)) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);
       else begin
         logic [255:0] d;
         d = random_digest();
@@ -1117,8 +1140,14 @@ module tb_sd_index;
     final_checks(chain_limit);
     if (injected_read == 0 || injected_chain == 0 || injected_insert == 0 || injected_bucket == 0 ||
         injected_link == 0)
-      fail($sformatf("error steps not all hit: read %0d chain %0d insert %0d bucket %0d link %0d",
-                     injected_read, injected_chain, injected_insert, injected_bucket, injected_link));
+      fail($sformatf(
+           "error steps not all hit: read %0d chain %0d insert %0d bucket %0d link %0d",
+           injected_read,
+           injected_chain,
+           injected_insert,
+           injected_bucket,
+           injected_link
+           ));
     $display("index: injected read %0d chain %0d insert %0d bucket %0d link %0d", injected_read,
              injected_chain, injected_insert, injected_bucket, injected_link);
   endtask
@@ -1128,7 +1157,7 @@ module tb_sd_index;
   task automatic collide(input logic [255:0] colliding, input int offset, input bit on_write);
     if (offset < 0) begin
       directed_digest = colliding;
-      directed_valid = 1'b1;
+      directed_valid  = 1'b1;
       clock(-offset);
     end
     if (on_write) response_gate = 1'b0;
@@ -1136,7 +1165,7 @@ module tb_sd_index;
     if (offset >= 0) begin
       clock(offset);
       directed_digest = colliding;
-      directed_valid = 1'b1;
+      directed_valid  = 1'b1;
     end
     wait_settled();
   endtask
@@ -1145,7 +1174,7 @@ module tb_sd_index;
     if (on_write) response_gate = 1'b1;
     else read_gate = 1'b1;
     directed_digest = first;
-    directed_valid = 1'b1;
+    directed_valid  = 1'b1;
     clock(60);
   endtask
 
@@ -1200,10 +1229,10 @@ module tb_sd_index;
         first = digest_in(longint'(home));
         hold_first(first, 1'b1);
         directed_digest = first;
-        directed_valid = 1'b1;
+        directed_valid  = 1'b1;
         clock(4);
         directed_digest = digest_in(longint'(home));
-        directed_valid = 1'b1;
+        directed_valid  = 1'b1;
         clock(4);
         collide(kind == 0 ? first : digest_in(longint'(home)), offset, 1'b1);
         home++;
@@ -1224,8 +1253,9 @@ module tb_sd_index;
     final_checks(chain_limit);
     $display("index: collisions at retire: equal/probe %0d same/probe %0d equal/wb %0d same/wb %0d",
              hit_equal_probe, hit_same_probe, hit_equal_wb, hit_same_wb);
-    $display("index: at hand-off: merge %0d follow %0d, next cycle %0d; behind the digest ahead: equal %0d same %0d",
-             hit_merge_handoff, hit_follow_handoff, hit_after_handoff, hit_equal_ahead, hit_same_ahead);
+    $display(
+        "index: at hand-off: merge %0d follow %0d, next cycle %0d; behind the digest ahead: equal %0d same %0d",
+        hit_merge_handoff, hit_follow_handoff, hit_after_handoff, hit_equal_ahead, hit_same_ahead);
     if (hit_equal_probe == 0 || hit_same_probe == 0 || hit_equal_wb == 0 || hit_same_wb == 0)
       fail("a collision in the retire cycle was never produced");
     if (hit_merge_handoff == 0 || hit_follow_handoff == 0 || hit_after_handoff == 0 ||
@@ -1257,9 +1287,10 @@ module tb_sd_index;
       foreach (chain[i]) stored.push_back(chain[i]);
     end
     if (!$value$plusargs("hits=%d", hit_pct)) hit_pct = 50;
-    if ($value$plusargs("write_latency=%d", write_latency_min)) write_latency_max = write_latency_min;
+    if ($value$plusargs("write_latency=%d", write_latency_min))
+      write_latency_max = write_latency_min;
     for (int n = 0; n < 1200; n++) begin
-      if (chance(hit_pct)) plan.push_back(stored[$urandom_range(stored.size() - 1, 0)]);
+      if (chance(hit_pct)) plan.push_back(stored[$urandom_range(stored.size()-1, 0)]);
       else plan.push_back(random_digest());
     end
     final_checks(chain_limit);
@@ -1287,7 +1318,7 @@ module tb_sd_index;
     locator_start = 0;
     digest_pct = 100;
     for (int n = 0; n < 600; n++) begin
-      if (sent.size() != 0 && chance(30)) plan.push_back(sent[$urandom_range(sent.size() - 1, 0)]);
+      if (sent.size() != 0 && chance(30)) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);
       else begin
         logic [255:0] d;
         d = random_digest();
