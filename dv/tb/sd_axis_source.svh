@@ -47,11 +47,13 @@ class sd_axis_source;
   // traffic shape
   int            idle_percent = 0;
   int            max_burst = 1;
+  bit            round_robin = 0;
 
   sd_instance    pending       [SD_NUM_STREAMS][$];
   int            cursor        [SD_NUM_STREAMS];
   bit            hold          [SD_NUM_STREAMS];
   bit            drop          [SD_NUM_STREAMS];
+  longint        abort_cycle   [SD_NUM_STREAMS];
 
   // the beat at the port
   bit            presenting;
@@ -202,6 +204,16 @@ class sd_axis_source;
       burst_left--;
       return burst_stream;
     end
+    if (round_robin) begin
+      for (int step = 1; step <= SD_NUM_STREAMS; step++) begin
+        int s = (burst_stream + step) % SD_NUM_STREAMS;
+        if (pending[s].size() > 0 && !hold[s]) begin
+          burst_stream = s;
+          return s;
+        end
+      end
+      return -1;
+    end
     for (int s = 0; s < SD_NUM_STREAMS; s++)
       if (pending[s].size() > 0 && !hold[s]) candidates.push_back(s);
     if (candidates.size() == 0) return -1;
@@ -219,6 +231,8 @@ class sd_axis_source;
     if (drop[s]) begin
       beats_dropped++;
       bytes_dropped += present_bytes;
+      note($sformatf("beat of stream %0d with %0d bytes, TLAST %0d, accepted in the drop state at cycle %0d (ABORT write at %0d)",
+                     s, present_bytes, present_last, cycle, abort_cycle[s]));
     end else begin
       sb.accept(s, present_packed, present_bytes, present_last);
     end
@@ -254,6 +268,7 @@ class sd_axis_source;
         for (int s = 0; s < SD_NUM_STREAMS; s++)
           if (apb_data[s]) begin
             drop[s] = 1;
+            abort_cycle[s] = vif.cycle;
             sb.abort(s);
           end
       if (apb_fire && apb_addr == SD_REG_RELEASE)

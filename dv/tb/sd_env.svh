@@ -238,8 +238,9 @@ class sd_env;
                        source.last_accept_cycle : sink.last_beat_cycle;
         if (quiet_since > last) last = quiet_since;
         if (vif.cycle - last > watchdog_cycles)
-          fail($sformatf("no input or record progress for %0d cycles,%s%s", watchdog_cycles,
-                         source.busy() ? " input not all taken," : "", sb.pending_summary()));
+          fail($sformatf("no input or record progress for %0d cycles, %0d instances not all taken,%s",
+                         watchdog_cycles, source.queued_instances() + source.presenting,
+                         sb.pending_summary()));
       end else quiet_since = vif.cycle;
     end
   endtask
@@ -257,11 +258,14 @@ class sd_env;
 
   // End checks
 
+  longint unsigned counters[SD_NUM_COUNTERS];
+
   task check_counters();
     longint unsigned value[SD_NUM_COUNTERS];
     bit [31:0] word;
     longint unsigned locator;
     for (int n = 0; n < SD_NUM_COUNTERS; n++) apb.read_counter(n, value[n]);
+    counters = value;
     note($sformatf("counters: bytes %0d chunks %0d new %0d dup %0d merged %0d probes %0d reads %0d chain %0d spills %0d errors %0d aborts %0d free_empty %0d",
                    value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
                    value[8], value[9], value[10], value[11]));
@@ -340,7 +344,7 @@ class sd_env;
     end
     if (clean_run && entries != longint'(expected_entries))
       fail($sformatf("index image holds %0d digests, %0d were inserted", entries, expected_entries));
-    if (cfg.exact_index && clean_run)
+    if (cfg.exact_index && clean_run && sb.reordered_locators == 0)
       foreach (mem.lines[line])
         for (int half = 0; half < 2; half++) begin
           longint unsigned addr = (line << 4) + 8 * half;
@@ -348,10 +352,11 @@ class sd_env;
             fail($sformatf("memory at %012h holds %016h, model %016h", addr, mem.read64(addr),
                            sd_model_mem_read64(addr)));
         end
-    note($sformatf("index image: %0d digests, %0d faults", entries, faults));
+    note($sformatf("index image: %0d digests, %0d faults, %0d locators taken out of record order",
+                   entries, faults, sb.reordered_locators));
   endfunction
 
-  task finish();
+  task end_checks();
     bit [31:0] status;
     wait_drained();
     for (int s = 0; s < SD_NUM_STREAMS; s++)
@@ -374,7 +379,15 @@ class sd_env;
                    sb.reason_count[1], sb.reason_count[2], sb.reason_count[3], sb.cut_lane[0],
                    sb.cut_lane[1], sb.cut_lane[2], sb.cut_lane[3], sb.cut_lane[4], sb.cut_lane[5],
                    sb.cut_lane[6], sb.cut_lane[7]));
+  endtask
+
+  task finish();
+    end_checks();
+    end_test();
+  endtask
+
+  function void end_test();
     pass();
     $finish;
-  endtask
+  endfunction
 endclass

@@ -37,6 +37,12 @@ class sd_scoreboard;
   int              locators_used;
   longint unsigned free_backlog   [$];
 
+  // Inserts into different buckets may take their locators in another order
+  // than records leave, so the model's locators are mapped onto the block's.
+  longint unsigned model_locator_map[longint unsigned];
+  bit              mapped_locators[longint unsigned];
+  int              reordered_locators;
+
   // tallies, compared with the counters at the end
   longint          bytes_in;
   longint          chunk_records;
@@ -122,6 +128,9 @@ class sd_scoreboard;
     book.delete();
     locator_owner.delete();
     free_backlog.delete();
+    model_locator_map.delete();
+    mapped_locators.delete();
+    reordered_locators = 0;
     locator_base = base;
     locators_used = 0;
   endfunction
@@ -277,9 +286,18 @@ class sd_scoreboard;
       if (model_result != r.result)
         fail($sformatf("%s, model result %0d, home bucket after the model's probe:%s", where,
                        model_result, chain_dump(r.digest)));
-      if ((r.result <= SD_RESULT_DUPLICATE || r.result == SD_RESULT_WRITE_ERROR) &&
-          model_locator != r.locator)
-        fail($sformatf("%s, locator %016h, model locator %016h", where, r.locator, model_locator));
+      if (r.result <= SD_RESULT_DUPLICATE || r.result == SD_RESULT_WRITE_ERROR) begin
+        if (r.result != SD_RESULT_DUPLICATE && !model_locator_map.exists(model_locator) &&
+            !mapped_locators.exists(r.locator)) begin
+          model_locator_map[model_locator] = r.locator;
+          mapped_locators[r.locator] = 1;
+          if (model_locator != r.locator) reordered_locators++;
+        end
+        if (!model_locator_map.exists(model_locator) || model_locator_map[model_locator] != r.locator)
+          fail($sformatf("%s, locator %016h, model locator %016h (block's locator for it %016h)",
+                         where, r.locator, model_locator,
+                         model_locator_map.exists(model_locator) ? model_locator_map[model_locator] : 0));
+      end
     end
 
     if (!book.exists(key)) begin
@@ -293,13 +311,16 @@ class sd_scoreboard;
       SD_RESULT_NEW, SD_RESULT_WRITE_ERROR: begin
         if (r.result == SD_RESULT_NEW) entry.news++;
         else entry.write_errors++;
-        if (locator_owner.exists(r.locator))
-          fail($sformatf("%s, locator %016h was already assigned", where, r.locator));
+        // waiters merged on a failed insert repeat its WRITE_ERROR and locator
+        if (locator_owner.exists(r.locator) &&
+            (locator_owner[r.locator] != key || r.result == SD_RESULT_NEW))
+          fail($sformatf("%s, locator %016h was already assigned to digest %s", where, r.locator,
+                         digest_text(book[locator_owner[r.locator]].digest)));
         if (r.locator - locator_base >= 64'h1_0000_0000)
           fail($sformatf("%s, locator %016h is not from LOCATOR_NEXT (base %016h)",
                          where, r.locator, locator_base));
+        if (!locator_owner.exists(r.locator)) locators_used++;
         locator_owner[r.locator] = key;
-        locators_used++;
         if (entry.has_locator && entry.locator != r.locator && entry.write_errors == 0)
           fail($sformatf("%s, locator %016h differs from %016h reported before",
                          where, r.locator, entry.locator));

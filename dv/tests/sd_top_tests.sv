@@ -31,6 +31,8 @@ package sd_top_tests_pkg;
         "multi_stream":  multi_stream();
         "index_errors":  index_errors();
         "index_chain":   index_chain();
+        "free_empty":    free_empty();
+        "collide":       collide();
         "reset_mid":     reset_mid();
         "aborts":        aborts();
         default:         fail({"unknown test ", name});
@@ -513,6 +515,66 @@ package sd_top_tests_pkg;
       env.finish();
     endtask
 
+    // Pairs of streams carry the same data in lockstep, so equal digests
+    // reach the index a few cycles apart and merge.
+    task collide();
+      sd_cfg c = new();
+      small_chunks(c);
+      c.randomize_index();
+      c.bucket_bits = $urandom_range(5, 2);
+      c.chain_limit = 64;
+      busy_memory();
+      env.mem.read_latency_min = 150;
+      env.mem.read_latency_max = 300;
+      env.sink.ready_percent = 100;
+      env.source.round_robin = 1;
+      bring_up(c);
+      for (int pair = 0; pair < SD_NUM_STREAMS / 2; pair++) begin
+        byte unsigned data[];
+        fill_random(data, scaled($urandom_range(40 * 1024, 16 * 1024)));
+        env.source.send(2 * pair, make_instance(data, sd_seg_policy::full()));
+        env.source.send(2 * pair + 1, make_instance(data, sd_seg_policy::full()));
+      end
+      env.end_checks();
+      if (env.counters[SD_CNT_MERGED] == 0) fail("no digest merged in flight");
+      env.end_test();
+    endtask
+
+    // Spills find the free list empty and wait until software pushes more
+    // buckets after the interrupt.
+    task free_empty();
+      sd_cfg c = new();
+      bit [31:0] status;
+      bit refused;
+      int refills = 0;
+      small_chunks(c);
+      c.randomize_index();
+      c.bucket_bits = 0;
+      c.chain_limit = 64;
+      c.free_initial = 2;
+      c.free_refill = 0;
+      busy_memory();
+      random_backpressure();
+      bring_up(c);
+      multi_traffic(scaled(200 * 1024), 1);
+      while (env.source.busy() || !env.sb.drained()) begin
+        repeat (500) @(posedge vif.clk);
+        if (!vif.irq) continue;
+        env.apb.read_ok(SD_REG_IRQ_STATUS, status);
+        if (!status[SD_IRQ_FREE_EMPTY]) fail($sformatf("irq high with IRQ_STATUS %08h", status));
+        env.apb.write_ok(SD_REG_IRQ_STATUS, 32'(1) << SD_IRQ_FREE_EMPTY);
+        for (int i = 0; i < 3; i++) begin
+          env.push_free(refused);
+          if (refused) fail("FREE_PUSH refused on a short free list");
+        end
+        refills++;
+      end
+      if (refills == 0) fail("the free list never ran empty");
+      note($sformatf("%0d refills after FREE_EMPTY", refills));
+      env.irq_checks = 0;
+      env.finish();
+    endtask
+
     // Reset in mid-traffic, then a beat and a register access in the first
     // cycle after it.
     task reset_mid();
@@ -530,10 +592,22 @@ package sd_top_tests_pkg;
       repeat ($urandom_range(20000, 3000)) @(posedge vif.clk);
       note($sformatf("reset after %0d records", env.sink.records_taken));
 
+      // The block leaves reset on the second edge after rst_n rises. The beat
+      // and the register read are both presented right after that edge.
       env.reset_block($urandom_range(20, 1));
       fill_with_repeats(data, scaled(32 * 1024));
+      env.source.hold[s] = 1;
       env.source.send(s, make_instance(data, sd_seg_policy::mixed()));
-      env.apb.read_ok(SD_REG_ID, id);
+      if ($test$plusargs("straddle")) begin
+        note("register read set up in the last cycle of reset");
+        env.apb.read_ok(SD_REG_ID, id);
+        env.source.hold[s] = 0;
+      end else begin
+        @(posedge vif.clk);
+        #2;
+        env.source.hold[s] = 0;
+        env.apb.read_ok(SD_REG_ID, id);
+      end
       if (id[31:8] != SD_ID_VALUE[31:8]) fail($sformatf("ID reads %08h after reset", id));
       repeat ($urandom_range(100, 10)) @(posedge vif.clk);
       if (!env.source.presenting || !vif.s_axis_tvalid) fail("the first beat after reset is not at the port");
