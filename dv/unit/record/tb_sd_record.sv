@@ -161,6 +161,7 @@ module tb_sd_record;
   bit [63:0] expect_beats[8];
 
   // knobs
+  int ready_force = -1;
   int fill_left;
   bit release_asked;
   event tick_event;
@@ -572,7 +573,7 @@ module tb_sd_record;
     seen_abort += int'(rec_evt_abort);
     if (rec_free_valid === 1'b1) take_free();
 
-    m_axis_tready = $urandom_range(0, 99) < ready_percent;
+    m_axis_tready = ready_force >= 0 ? ready_force[0] : $urandom_range(0, 99) < ready_percent;
     if (m_axis_tvalid === 1'b1 && m_axis_tready) take_beat();
 
     drive_digest();
@@ -705,6 +706,44 @@ module tb_sd_record;
     generate_on = 1'b1;
   endtask
 
+  // A chunk dropped alone at the head of its list, while the only record in
+  // the unit sits on its last beat. The last beat is released a sweep of
+  // cycles after the drop, so the skip meets it on one of them.
+  task automatic test_lone_drop();
+    int chunk_tag;
+    generate_on = 1'b0;
+    digest_percent = 100;
+    result_percent = 100;
+    for (int delay = 0; delay < 10; delay++) begin
+      ready_force = 0;
+      tick(1);
+      apps_used   = 0;
+      closes_used = 0;
+      drop_used   = 1'b0;
+      chunk_tag   = take_tag();
+      append(chunk_tag, 1, KIND_CHUNK, position[1], 8'd0);
+      append(take_tag(), 0, KIND_END, position[0], 8'd0);
+      while (m_axis_tvalid !== 1'b1) tick(1);
+      ready_force = 1;
+      while (beat_index < 7) tick(1);
+      ready_force = 0;
+      tick(1);
+      drop_used = 1'b0;
+      drop(chunk_tag);
+      tick(delay + 1);
+      ready_force = 1;
+      tick(1);
+      ready_force = 0;
+      tick(12);
+      apps_used = 0;
+      append(take_tag(), 1, KIND_ABORT, position[1], 8'd1);
+      ready_force   = -1;
+      ready_percent = 100;
+      while (live_count > 0) tick(1);
+    end
+    generate_on = 1'b1;
+  endtask
+
   task automatic test_reset_mid_traffic();
     run_traffic(500, 70, 60, 10);
     rst_n = 1'b0;
@@ -731,6 +770,8 @@ module tb_sd_record;
     run_traffic(6000, 5, 90, 20);
     run_traffic(9000, 90, 90, 5);
     run_traffic(9000, 100, 15, 5);
+    drain();
+    test_lone_drop();
     drain();
     test_back_to_back();
     drain();
