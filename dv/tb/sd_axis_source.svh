@@ -72,6 +72,7 @@ class sd_axis_source;
   bit            enabled;
   longint        beats_accepted;
   longint        beats_dropped;
+  longint        beats_dropped_at_abort;
   longint        bytes_dropped;
   longint        last_accept_cycle;
 
@@ -231,6 +232,7 @@ class sd_axis_source;
     if (drop[s]) begin
       beats_dropped++;
       bytes_dropped += present_bytes;
+      if (cycle == abort_cycle[s]) beats_dropped_at_abort++;
       note($sformatf("beat of stream %0d with %0d bytes, TLAST %0d, accepted in the drop state at cycle %0d (ABORT write at %0d)",
                      s, present_bytes, present_last, cycle, abort_cycle[s]));
     end else begin

@@ -35,6 +35,7 @@ package sd_top_tests_pkg;
         "collide":       collide();
         "reset_mid":     reset_mid();
         "aborts":        aborts();
+        "abort_edge":    abort_edge();
         default:         fail({"unknown test ", name});
       endcase
     endtask
@@ -622,11 +623,15 @@ package sd_top_tests_pkg;
 
     // Aborts at random times on busy streams, each followed by RELEASE and
     // new instances on the stream.
-    task abort_once(bit [15:0] mask);
+    task abort_once(bit [15:0] mask, bit hold_first = 1, bit refill = 1);
       bit [31:0] drop;
-      for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.source.hold[s] = 1;
+      for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.source.hold[s] = hold_first;
       env.apb.write_ok(SD_REG_ABORT, mask);
-      for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.source.flush(s);
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        if (mask[s]) begin
+          env.source.hold[s] = 1;
+          env.source.flush(s);
+        end
       if (chance(15)) env.apb.write_ok(SD_REG_ABORT, mask);
       env.apb.read_ok(SD_REG_DROP, drop);
       if ((drop[15:0] & mask) != mask) fail($sformatf("DROP %04h after abort of %04h", drop, mask));
@@ -639,9 +644,43 @@ package sd_top_tests_pkg;
         if (mask[s]) begin
           byte unsigned data[];
           fill_with_repeats(data, $urandom_range(40000, 0));
-          env.source.send(s, make_instance(data, sd_seg_policy::random_policy()));
+          if (refill) env.source.send(s, make_instance(data, sd_seg_policy::random_policy()));
           env.source.hold[s] = 0;
         end
+    endtask
+
+    // One stream sends a byte per beat, so TREADY stays high and the beat
+    // accepted in the cycle of the ABORT write is the usual case. Half the
+    // rounds send one-byte files, so that beat is a whole instance.
+    task abort_edge();
+      sd_cfg c = new();
+      sd_seg_policy trickle = new();
+      int s = $urandom_range(15, 0);
+      small_chunks(c);
+      c.randomize_index();
+      busy_memory();
+      env.sink.ready_percent = 100;
+      trickle.full_percent = 0;
+      trickle.max_bytes = 1;
+      bring_up(c);
+      for (int round = 0; round < 8; round++) begin
+        byte unsigned data[];
+        if (round % 2 == 0) begin
+          fill_random(data, 30000);
+          env.source.send(s, make_instance(data, trickle));
+        end else begin
+          for (int k = 0; k < 400; k++) begin
+            fill_random(data, 1);
+            env.source.send(s, make_instance(data, trickle));
+          end
+        end
+        repeat ($urandom_range(3000, 200)) @(posedge vif.clk);
+        abort_once(16'(1) << s, 0, 0);
+        env.wait_drained();
+      end
+      if (env.source.beats_dropped_at_abort == 0) fail("no beat was taken in the cycle of an ABORT write");
+      note($sformatf("%0d beats taken in the cycle of their ABORT write", env.source.beats_dropped_at_abort));
+      env.finish();
     endtask
 
     task aborts();
@@ -662,9 +701,21 @@ package sd_top_tests_pkg;
         end
       for (int i = 0; i < count; i++) begin
         bit [15:0] mask = 0;
+        int s = $urandom % 8;
         repeat ($urandom_range(8000, 300)) @(posedge vif.clk);
-        mask[$urandom % 8] = 1'b1;
-        if (chance(30)) mask[$urandom % SD_NUM_STREAMS] = 1'b1;
+        mask[s] = 1'b1;
+
+        // Tiny files just taken are likely still queued, so one abort
+        // squashes several instances.
+        if (chance(40)) begin
+          byte unsigned data[];
+          env.source.flush(s);
+          for (int k = 0; k < 4; k++) begin
+            fill_random(data, k < 3 ? $urandom_range(40, 0) : 20000);
+            env.source.send(s, make_instance(data, sd_seg_policy::full()));
+          end
+          while (env.source.pending[s].size() > 1) @(posedge vif.clk);
+        end else if (chance(30)) mask[$urandom % SD_NUM_STREAMS] = 1'b1;
         abort_once(mask);
       end
       note($sformatf("%0d ABORT records, %0d with an offset, %0d squashing two or more instances, %0d beats dropped",

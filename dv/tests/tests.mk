@@ -5,7 +5,7 @@ TOP_TB_SRCS := dv/tb/sd_tb_if.sv dv/tb/sd_tb_pkg.sv dv/tests/sd_top_tests.sv \
 TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 TOP_TESTS := single_random segmentation cut_edges max_match final_lengths second_pass \
-	multi_stream collide index_errors index_chain free_empty reset_mid aborts
+	multi_stream collide index_errors index_chain free_empty reset_mid aborts abort_edge
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
 TOP_ARGS ?=
