@@ -214,28 +214,35 @@ module sd_record (
   // pick
   // The stream popped last cycle still shows its old ready bit for one more
   // cycle, so we mask it out.
-  reg wait_valid_q;
-  reg [SD_STREAM_W-1:0] wait_stream_q;
-  reg [SD_STREAM_W-1:0] rr_last_q;
+  reg [SD_NUM_STREAMS-1:0] wait_mask_q;
+  reg [SD_NUM_STREAMS-1:0] rr_above_q;
   reg fmt_valid_q;
   reg prep_valid_q;
 
-  wire [SD_NUM_STREAMS-1:0] wait_mask = wait_valid_q ? {{(SD_NUM_STREAMS - 1) {1'b0}}, 1'b1} << wait_stream_q : {SD_NUM_STREAMS{1'b0}};
-  wire [SD_NUM_STREAMS-1:0] candidates = stream_ready & ~wait_mask;
+  wire [SD_NUM_STREAMS-1:0] candidates = stream_ready & ~wait_mask_q;
+  wire [SD_NUM_STREAMS-1:0] upper = candidates & rr_above_q;
+  wire [SD_NUM_STREAMS-1:0] pool = upper != {SD_NUM_STREAMS{1'b0}} ? upper : candidates;
   wire pick_open = !pick_valid_q && !fmt_valid_q && !prep_valid_q;
 
-  reg [SD_STREAM_W-1:0] probe_stream;
-  integer i;
+  // round robin, lowest pool bit by a parallel prefix OR
+  reg [SD_NUM_STREAMS-1:0] pool_prefix;
+  reg [SD_NUM_STREAMS-1:0] grant_onehot;
+  integer level;
+  integer bit_index;
 
   always @* begin
-    grant_valid  = 1'b0;
-    grant_stream = rr_last_q;
-    probe_stream = rr_last_q;
-    for (i = 0; i < SD_NUM_STREAMS; i = i + 1) begin
-      probe_stream = probe_stream + 1'b1;
-      if (!grant_valid && candidates[probe_stream]) begin
-        grant_valid  = 1'b1;
-        grant_stream = probe_stream;
+    pool_prefix = pool;
+    for (level = 1; level < SD_NUM_STREAMS; level = level * 2) begin
+      for (bit_index = SD_NUM_STREAMS - 1; bit_index >= level; bit_index = bit_index - 1) begin
+        pool_prefix[bit_index] = pool_prefix[bit_index] | pool_prefix[bit_index-level];
+      end
+    end
+    grant_onehot = pool & ~(pool_prefix << 1);
+    grant_valid  = candidates != {SD_NUM_STREAMS{1'b0}};
+    grant_stream = {SD_STREAM_W{1'b0}};
+    for (bit_index = 0; bit_index < SD_NUM_STREAMS; bit_index = bit_index + 1) begin
+      if (grant_onehot[bit_index]) begin
+        grant_stream = grant_stream | bit_index[SD_STREAM_W-1:0];
       end
     end
   end
@@ -247,17 +254,15 @@ module sd_record (
       pick_valid_q  <= 1'b0;
       pick_stream_q <= {SD_STREAM_W{1'b0}};
       pick_tag_q    <= {SD_TAG_W{1'b0}};
-      wait_valid_q  <= 1'b0;
-      wait_stream_q <= {SD_STREAM_W{1'b0}};
-      rr_last_q     <= {SD_STREAM_W{1'b0}};
+      wait_mask_q   <= {SD_NUM_STREAMS{1'b0}};
+      rr_above_q    <= {SD_NUM_STREAMS{1'b1}};
     end else begin
-      pick_valid_q  <= pick;
-      wait_valid_q  <= pick_valid_q;
-      wait_stream_q <= pick_stream_q;
+      pick_valid_q <= pick;
+      wait_mask_q  <= pick_valid_q ? {{(SD_NUM_STREAMS - 1) {1'b0}}, 1'b1} << pick_stream_q : {SD_NUM_STREAMS{1'b0}};
       if (pick) begin
         pick_stream_q <= grant_stream;
         pick_tag_q    <= head_tag;
-        rr_last_q     <= grant_stream;
+        rr_above_q    <= pool_prefix << 1;
       end
     end
   end
