@@ -97,6 +97,8 @@ module tb_staging;
     longint resume_after;
     chunk_c open_chunk;
     longint close_offset;
+    longint last_out;
+    bit last_eventful;
     node_c expected[$];
     chunk_c chunks[$];
     int aborts;
@@ -248,6 +250,8 @@ module tb_staging;
   int abort_target;  // directed aborts to make
   int throughput_start;  // cycle the SHA model starts in the throughput test
   int throughput_window;
+  longint reset_at;  // cycle of a reset in traffic
+  int reset_left;
 
   // bench state
   longint cycle;
@@ -291,6 +295,9 @@ module tb_staging;
   int blocks_checked;
   int finals_checked;
   int aborts_made;
+  int aborts_beat_dropped;
+  int aborts_beat_kept;
+  int resets_made;
   int drops_seen;
   int kills_seen;
   int grants_checked;
@@ -412,10 +419,16 @@ module tb_staging;
     return beat;
   endfunction
 
+  function automatic bit eventful(input beat_c beat);
+    return beat.open || beat.cut || beat.end_chunk || beat.final_beat;
+  endfunction
+
   // expected nodes of a beat that reaches the unit
   task automatic record_beat(input beat_c beat);
     stream_c gen = streams[beat.stream];
     bytes_out += beat.nbytes;
+    gen.last_out = beat.out_cycle;
+    gen.last_eventful = eventful(beat);
     if (beat.cut) begin
       if (gen.open_chunk == null) fail("bench: cut without an open chunk");
       gen.close_offset = beat.base + beat.cut_pos + 1;
@@ -464,6 +477,10 @@ module tb_staging;
       gen.open_chunk.drop_cycle = at;
       gen.open_chunk = null;
     end
+    foreach (schedule[i]) begin
+      if (schedule[i].stream == s && schedule[i].out_cycle == at && eventful(schedule[i])) aborts_beat_dropped++;
+    end
+    if (gen.last_out == at - 1 && gen.last_eventful) aborts_beat_kept++;
     node.kind = NODE_ABORT;
     node.count = count;
     node.offset = gen.close_offset;
@@ -815,6 +832,16 @@ module tb_staging;
         double_abort_stream = s;
       end
     end
+    // Aim some aborts at a stream whose beat with a node or a close sits at the
+    // loop output in the abort cycle (discarded) or one cycle earlier (kept).
+    if (test_name == "staging_abort_reuse" && !streams_finished() && $urandom_range(3) == 0) begin
+      foreach (streams[s]) begin
+        if (streams[s].last_out == cycle && streams[s].last_eventful) next_abort_mask[s] = 1'b1;
+      end
+      foreach (schedule[i]) begin
+        if (schedule[i].out_cycle == cycle + 1 && eventful(schedule[i])) next_abort_mask[schedule[i].stream] = 1'b1;
+      end
+    end
     if (double_abort_at == cycle + 1) begin
       next_abort_mask[double_abort_stream] = 1'b1;
       double_abort_at = 0;
@@ -886,7 +913,22 @@ module tb_staging;
   int drain;
   bit finished;
   always @(negedge clk) begin
-    if (running) begin
+    if (running && reset_left != 0) begin
+      // every valid output quiet while reset is asserted
+      cycle++;
+      if (dsp_blk_valid || dsp_app0_valid || dsp_app1_valid || dsp_close0_valid || dsp_close1_valid ||
+          dsp_drop_valid || dsp_slot_kill != '0 || stg_room != '0 || dsp_tag_room || dsp_hold != '0) begin
+        fail("output active in reset");
+      end
+      reset_left--;
+      if (reset_left == 0) rst_n = 1'b1;
+    end else if (running && reset_at != 0 && cycle + 1 == reset_at) begin
+      cycle++;
+      rst_n = 1'b0;
+      reset_left = 4;
+      clear_bench();
+      apply();
+    end else if (running) begin
       cycle++;
       apply();
       observe();
@@ -910,6 +952,44 @@ module tb_staging;
       end
     end
   end
+
+  // a reset drops everything in flight; streams restart with their next file
+  task automatic clear_bench();
+    schedule.delete();
+    tag_map.delete();
+    grant_order.delete();
+    for (int s = 0; s < NS; s++) begin
+      stream_c gen = streams[s];
+      records[s].delete();
+      gen.expected.delete();
+      gen.chunks.delete();
+      gen.open_chunk = null;
+      gen.close_offset = 0;
+      if (gen.beat_index != 0) begin
+        gen.file_index++;
+        gen.beat_index = 0;
+      end
+      if (gen.state == GEN_HOLD) gen.state = GEN_RUN;
+      gen.last_pick = cycle;
+    end
+    for (int q = 0; q < NQ; q++) begin
+      slot_owner[q] = null;
+      sha_holder[q] = null;
+      sha_full[q] = 1'b0;
+      sha_busy_until[q] = 0;
+      sha_done_at[q] = 0;
+    end
+    next_buf_empty = '1;
+    next_blk_start = '0;
+    next_slot_done = '0;
+    next_free_valid = 1'b0;
+    next_rsv_valid = 1'b0;
+    next_abort_valid = 1'b0;
+    next_abort_mask = '0;
+    next_beat = null;
+    double_abort_at = 0;
+    resets_made++;
+  endtask
 
   function automatic bit bench_done();
     if (schedule.size() != 0 || next_beat != null) return 1'b0;
@@ -940,6 +1020,7 @@ module tb_staging;
     abort_target = 0;
     throughput_start = 0;
     throughput_window = 0;
+    reset_at = 0;
     case (test_name)
       // one stream, chunks longer than the ring, so cuts meet a full ring
       "staging_ring_full": begin
@@ -1015,6 +1096,16 @@ module tb_staging;
         throughput_start = 12000;
         throughput_window = 3000;
         for (int s = 0; s < NS; s++) add_files(s, 1, 16000, 16000, 4000, 8000);
+      end
+      // reset in traffic, then a second run on the same streams
+      "staging_reset": begin
+        abort_permyriad = 10;
+        sha_round = 50;
+        reset_at = 5000 + $urandom_range(3000);
+        for (int s = 0; s < NS; s++) begin
+          add_files(s, 2, 0, 600, MATCH_MIN, MATCH_MIN);
+          add_files(s, 2, 2000, 9000, MATCH_MIN, 5000);
+        end
       end
       // everything at once
       default: begin
@@ -1093,10 +1184,17 @@ module tb_staging;
                throughput_window, measured_blocks);
       if (measured_rate < 1.0 / 8.0) fail("builder below one block per 8 cycles");
     end
+    if (test_name == "staging_abort_reuse" && (aborts_beat_dropped == 0 || aborts_beat_kept == 0)) begin
+      fail($sformatf("abort corners not reached: %0d with a node beat at the loop output, %0d one cycle after one",
+                     aborts_beat_dropped, aborts_beat_kept));
+    end
+    if (reset_at != 0 && resets_made == 0) fail("reset not reached");
     if (abort_target != 0 && aborts_made < abort_target) fail($sformatf("only %0d of %0d aborts made", aborts_made, abort_target));
     $display("%0d cycles, %0d files, %0d chunks, %0d blocks, %0d finals, %0d grants, %0d aborts, %0d drops, %0d kills",
              cycle, files_done, chunks_made, blocks_checked, finals_checked, grants_checked, aborts_made,
              drops_seen, kills_seen);
+    $display("aborts with a node beat at the loop output %0d, one cycle after one %0d, resets %0d",
+             aborts_beat_dropped, aborts_beat_kept, resets_made);
     $display("%0d bytes staged, %.3f bytes per cycle, %0d room stalls, %0d tag stalls, %0d read collisions",
              bytes_out, real'(bytes_out) / real'(cycle), room_stalls, tag_stalls, collisions);
     $display("SD_TEST_RESULT: PASS %s", test_name);
