@@ -11,7 +11,9 @@ module sd_gear_step #(
     output wire [        63:0] step_hash_out
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HASH_W = SD_HASH_W;
 

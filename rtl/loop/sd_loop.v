@@ -76,7 +76,9 @@ module sd_loop (
     output wire [15:0] lp_busy
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer STAGES = SD_LOOP_STAGES;
   localparam integer LAST = STAGES - 1;
@@ -300,7 +302,7 @@ module sd_loop (
       head_final_q <= 1'b0;
     end else begin
       head_valid_q <= iss_valid & ~abort_hit[iss_stream];
-      head_final_q <= iss_valid & iss_final;
+      head_final_q <= iss_final;
     end
   end
 
@@ -484,9 +486,9 @@ module sd_loop (
           cut_q   <= 1'b0;
         end else begin
           valid_q <= prev_valid & ~abort_hit[prev_stream];
-          final_q <= prev_valid & prev_final;
-          open_q  <= prev_valid & out_open;
-          cut_q   <= prev_valid & out_cut;
+          final_q <= prev_final;
+          open_q  <= out_open;
+          cut_q   <= out_cut;
         end
       end
 
@@ -601,6 +603,7 @@ module sd_loop (
   wire [OFFSET_W-1:0] last_base = stage_base_q[(LAST-1)*OFFSET_W+:OFFSET_W];
   wire [NBYTES_W-1:0] last_nbytes = stage_nbytes_q[(LAST-1)*NBYTES_W+:NBYTES_W];
   wire                last_final = stage_final_q[LAST-1];
+  wire [OFFSET_W-1:0] last_offset = last_base + {{OFFSET_W - NBYTES_W{1'b0}}, last_nbytes};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,7 +615,7 @@ module sd_loop (
 
   always @(posedge clk) begin
     out_end_len_q <= last_count;
-    out_offset_q <= last_final ? {OFFSET_W{1'b0}} : last_base + {{OFFSET_W - NBYTES_W{1'b0}}, last_nbytes};
+    out_offset_q  <= last_final ? {OFFSET_W{1'b0}} : last_offset;
   end
 
   // loop output

@@ -27,7 +27,9 @@ module sd_loop_stage #(
     output wire [16:0] stage_cut_len_out
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam [SD_NBYTES_W-1:0] BYTE_NUM = BYTE[SD_NBYTES_W-1:0];
   localparam [2:0] BYTE_POS = BYTE[2:0];

@@ -8,7 +8,9 @@ module sd_rabin_step #(
     output wire [       62:0] step_hash_out
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "sd_rabin_poly.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HASH_W = SD_RABIN_DEGREE;
   localparam integer TOP = HASH_W - 8;

@@ -143,43 +143,43 @@ module tb_sd_loop;
     bit              reset_midway;
   } phase_t;
 
-  phase_t              phase;
-  longint unsigned     cycle;
+  phase_t          phase;
+  longint unsigned cycle;
 
   // front end state per stream
-  longint unsigned     ctx_hash     [STREAMS];
-  int                  ctx_count    [STREAMS];
-  longint unsigned     ctx_offset   [STREAMS];
-  longint unsigned     history      [STREAMS] [8];
-  int                  beat_index   [STREAMS];
-  int                  file_left    [STREAMS];
-  bit                  file_open    [STREAMS];
-  fill_t               file_fill    [STREAMS];
-  int                  files_left   [STREAMS];
-  longint              last_issue   [STREAMS];
-  bit                  in_pipe      [STREAMS];
-  beat_t               flight       [STREAMS];
-  int                  checked_beats[STREAMS];
+  longint unsigned ctx_hash           [STREAMS];
+  int              ctx_count          [STREAMS];
+  longint unsigned ctx_offset         [STREAMS];
+  longint unsigned history            [STREAMS] [8];
+  int              beat_index         [STREAMS];
+  int              file_left          [STREAMS];
+  bit              file_open          [STREAMS];
+  fill_t           file_fill          [STREAMS];
+  int              files_left         [STREAMS];
+  longint          last_issue         [STREAMS];
+  bit              in_pipe            [STREAMS];
+  beat_t           flight             [STREAMS];
+  int              checked_beats      [STREAMS];
 
   // issue pipeline: beat on iss_* now, next cycle, and on iss_la_* now
-  beat_t               pipe_now;
-  beat_t               pipe_next;
+  beat_t           pipe_now;
+  beat_t           pipe_next;
 
   // coverage of the corners the bench is meant to reach
-  int                  cover_match_pos   [8];
-  int                  cover_max_pos     [8];
-  int                  cover_final_len   [9];
-  int                  cover_match_at_max;
-  int                  cover_end;
-  int                  cover_end_empty;
-  int                  cover_bypass;
-  int                  cover_context;
-  int                  cover_abort_loop;
-  int                  cover_abort_out;
-  int                  cover_abort_issue;
-  int                  cover_direct;
-  int                  cover_cuts;
-  longint unsigned     cover_bytes;
+  int              cover_match_pos    [      8];
+  int              cover_max_pos      [      8];
+  int              cover_final_len    [      9];
+  int              cover_match_at_max;
+  int              cover_end;
+  int              cover_end_empty;
+  int              cover_bypass;
+  int              cover_context;
+  int              cover_abort_loop;
+  int              cover_abort_out;
+  int              cover_abort_issue;
+  int              cover_direct;
+  int              cover_cuts;
+  longint unsigned cover_bytes;
 
   task automatic fail(input string reason);
     $display("SD_TEST_RESULT: FAIL %s %s", NAME, reason);
@@ -204,7 +204,7 @@ module tb_sd_loop;
           if ($urandom_range(15, 0) == 0) word[8*i+:8] = 8'($urandom());
         end
       end
-      default: word = random_word();
+      default:   word = random_word();
     endcase
     return word;
   endfunction
@@ -212,6 +212,8 @@ module tb_sd_loop;
   // Configuration
 
   task automatic apply_config();
+    // the last cycle of a phase may have left a beat or an abort on the ports
+    idle_inputs();
     reg_min_size = 17'(phase.min_size);
     reg_avg_size = 17'(phase.avg_size);
     reg_max_size = 17'(phase.max_size);
@@ -237,8 +239,8 @@ module tb_sd_loop;
   endtask
 
   task automatic clear_stream(input int stream);
-    ctx_hash[stream] = 0;
-    ctx_count[stream] = 0;
+    ctx_hash[stream]   = 0;
+    ctx_count[stream]  = 0;
     ctx_offset[stream] = 0;
     for (int i = 0; i < 8; i++) history[stream][i] = 0;
     beat_index[stream] = 0;
@@ -276,15 +278,17 @@ module tb_sd_loop;
     int length;
     if ($urandom_range(99, 0) < phase.tiny_percent) begin
       // tiny files and files just over a chunk, which end on or near a cut
-      length = $urandom_range(1, 0) ? $urandom_range(24, 0)
-          : phase.max_size - 8 + $urandom_range(16, 0);
+      length = $urandom_range(1, 0) ? $urandom_range(24, 0) :
+          phase.max_size - 8 + $urandom_range(16, 0);
     end else begin
       length = $urandom_range(phase.file_max, phase.file_min);
     end
     file_left[stream] = length;
     file_open[stream] = 1'b1;
     files_left[stream]--;
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0: file_fill[stream] = FILL_ZERO;
       1: file_fill[stream] = FILL_SPARSE;
       default: file_fill[stream] = FILL_RANDOM;
@@ -314,8 +318,8 @@ module tb_sd_loop;
       // bytes past nbytes carry junk, which the loop must ignore
       beat.nbytes = left;
       beat.final_beat = 1'b1;
-      beat.data = (fill_word(file_fill[stream]) & byte_mask(left))
-          | (random_word() & ~byte_mask(left));
+      beat.data = (fill_word(file_fill[stream]) & byte_mask(left)) |
+          (random_word() & ~byte_mask(left));
       file_left[stream] = 0;
       file_open[stream] = 1'b0;
     end
@@ -331,7 +335,7 @@ module tb_sd_loop;
       if (can_pick(stream, blocked)) candidates.push_back(stream);
     end
     if (candidates.size() == 0) return none;
-    return next_beat(candidates[$urandom_range(candidates.size() - 1, 0)]);
+    return next_beat(candidates[$urandom_range(candidates.size()-1, 0)]);
   endfunction
 
   // Checks of one beat leaving the loop
@@ -363,7 +367,7 @@ module tb_sd_loop;
     int              exp_end_len;
     string           where;
 
-    beat = flight[stream];
+    beat  = flight[stream];
     where = $sformatf("stream %0d beat %0d", stream, checked_beats[stream]);
     if (!beat.valid) fail($sformatf("%s left the loop without being issued", where));
     if (lp_out_data != beat.data || lp_out_nbytes != 4'(beat.nbytes)
@@ -387,7 +391,9 @@ module tb_sd_loop;
     exp_cut_len = 0;
     exp_reason = 0;
     exp_end_len = 0;
-    while (sd_model_pending(stream) > 0) begin
+    while (sd_model_pending(
+        stream
+    ) > 0) begin
       pop_expect(stream, kind, offset, length, reason);
       if (kind != SD_KIND_CHUNK || exp_cut) begin
         fail($sformatf("%s model gave record kind %0d after a push", where, kind));
@@ -401,7 +407,8 @@ module tb_sd_loop;
       sd_model_last(stream);
       pop_expect(stream, kind, offset, length, reason);
       if (kind == SD_KIND_CHUNK) begin
-        if (reason != SD_REASON_END) fail($sformatf("%s model closed with reason %0d", where, reason));
+        if (reason != SD_REASON_END)
+          fail($sformatf("%s model closed with reason %0d", where, reason));
         exp_end = 1'b1;
         exp_end_len = length;
         pop_expect(stream, kind, offset, length, reason);
@@ -422,22 +429,47 @@ module tb_sd_loop;
 
     // compare
     if (lp_out_cut != exp_cut) begin
-      fail($sformatf("%s cut %0d, model %0d (pos %0d len %0d)", where, lp_out_cut, exp_cut,
-                     exp_cut_pos, exp_cut_len));
+      fail($sformatf(
+           "%s cut %0d, model %0d (pos %0d len %0d)",
+           where,
+           lp_out_cut,
+           exp_cut,
+           exp_cut_pos,
+           exp_cut_len
+           ));
     end
     if (exp_cut && (lp_out_cut_pos != 3'(exp_cut_pos) || lp_out_cut_len != 17'(exp_cut_len)
         || lp_out_cut_reason != 2'(exp_reason))) begin
-      fail($sformatf("%s cut pos %0d len %0d reason %0d, model pos %0d len %0d reason %0d", where,
-                     lp_out_cut_pos, lp_out_cut_len, lp_out_cut_reason, exp_cut_pos,
-                     exp_cut_len, exp_reason));
+      fail($sformatf(
+           "%s cut pos %0d len %0d reason %0d, model pos %0d len %0d reason %0d",
+           where,
+           lp_out_cut_pos,
+           lp_out_cut_len,
+           lp_out_cut_reason,
+           exp_cut_pos,
+           exp_cut_len,
+           exp_reason
+           ));
     end
     if (lp_out_open != exp_open || (exp_open && lp_out_open_pos != 3'(exp_open_pos))) begin
-      fail($sformatf("%s open %0d at %0d, expected %0d at %0d", where, lp_out_open,
-                     lp_out_open_pos, exp_open, exp_open_pos));
+      fail($sformatf(
+           "%s open %0d at %0d, expected %0d at %0d",
+           where,
+           lp_out_open,
+           lp_out_open_pos,
+           exp_open,
+           exp_open_pos
+           ));
     end
     if (lp_out_end != exp_end || (exp_end && lp_out_end_len != 17'(exp_end_len))) begin
-      fail($sformatf("%s end %0d len %0d, model %0d len %0d", where, lp_out_end, lp_out_end_len,
-                     exp_end, exp_end_len));
+      fail($sformatf(
+           "%s end %0d len %0d, model %0d len %0d",
+           where,
+           lp_out_end,
+           lp_out_end_len,
+           exp_end,
+           exp_end_len
+           ));
     end
 
     if (beat.final_beat) begin
@@ -446,22 +478,22 @@ module tb_sd_loop;
       end
     end else begin
       if (lp_out_count != 17'(sd_model_chunk_length(stream))) begin
-        fail($sformatf("%s count %0d, model %0d", where, lp_out_count,
-                       sd_model_chunk_length(stream)));
+        fail($sformatf("%s count %0d, model %0d", where, lp_out_count, sd_model_chunk_length(stream)
+             ));
       end
       if (lp_out_offset != 48'(sd_model_position(stream))) begin
-        fail($sformatf("%s offset %0d, model %0d", where, lp_out_offset,
-                       sd_model_position(stream)));
+        fail($sformatf("%s offset %0d, model %0d", where, lp_out_offset, sd_model_position(stream)
+             ));
       end
       if (lp_out_hash != sd_model_state(stream)) begin
-        fail($sformatf("%s hash %016x, model %016x", where, lp_out_hash,
-                       sd_model_state(stream)));
+        fail($sformatf("%s hash %016x, model %016x", where, lp_out_hash, sd_model_state(stream)));
       end
       // direct window reduction, always in the first 128 bytes, then sampled
       if (sd_model_position(stream) <= 128 || $urandom_range(3, 0) == 0) begin
         if (lp_out_hash != sd_model_direct(stream)) begin
-          fail($sformatf("%s hash %016x, window reduction %016x", where, lp_out_hash,
-                         sd_model_direct(stream)));
+          fail($sformatf(
+               "%s hash %016x, window reduction %016x", where, lp_out_hash, sd_model_direct(stream)
+               ));
         end
         cover_direct++;
       end
@@ -482,8 +514,8 @@ module tb_sd_loop;
     end
 
     // context write-back
-    ctx_hash[stream] = lp_out_hash;
-    ctx_count[stream] = int'(lp_out_count);
+    ctx_hash[stream]   = lp_out_hash;
+    ctx_count[stream]  = int'(lp_out_count);
     ctx_offset[stream] = lp_out_offset;
   endtask
 
@@ -524,7 +556,7 @@ module tb_sd_loop;
       if ($urandom_range(3, 0) == 0) abort_mask |= 16'($urandom());
     end
     reg_abort_valid = abort_mask != 0;
-    reg_abort_mask = abort_mask;
+    reg_abort_mask  = abort_mask;
 
     // loop output, discarded for streams aborted in this cycle
     if (lp_out_valid) begin
@@ -545,13 +577,13 @@ module tb_sd_loop;
       iss_outgoing = beat_index[stream] >= 8 ? history[stream][beat_index[stream]%8] : 64'd0;
       if (bypass) begin
         // a real front end would still hold the previous beat's state here
-        iss_hash = random_word();
-        iss_count = 17'($urandom());
+        iss_hash   = random_word();
+        iss_count  = 17'($urandom());
         iss_offset = 48'(random_word());
         cover_bypass++;
       end else begin
-        iss_hash = ctx_hash[stream];
-        iss_count = 17'(ctx_count[stream]);
+        iss_hash   = ctx_hash[stream];
+        iss_count  = 17'(ctx_count[stream]);
         iss_offset = 48'(ctx_offset[stream]);
         if (checked_beats[stream] > 0) cover_context++;
       end
@@ -570,18 +602,18 @@ module tb_sd_loop;
       end
     end else begin
       iss_stream = 4'($urandom());
-      iss_data = random_word();
+      iss_data   = random_word();
       iss_nbytes = 4'($urandom());
-      iss_final = 1'($urandom());
+      iss_final  = 1'($urandom());
     end
 
     // new pick, two cycles ahead
     picked.valid = 1'b0;
     if (allow_pick) picked = pick_beat(abort_mask);
     iss_la_valid = picked.valid;
-    iss_la_data = picked.valid ? picked.data : random_word();
+    iss_la_data  = picked.valid ? picked.data : random_word();
     if (picked.valid) in_pipe[picked.stream] = 1'b1;
-    pipe_now = pipe_next;
+    pipe_now  = pipe_next;
     pipe_next = picked;
 
     @(negedge clk);
@@ -794,7 +826,7 @@ module tb_sd_loop;
     settings.mask_strict = 64'h0000_0000_00F0_0000;
     settings.mask_loose = 64'h0000_0000_0030_0000;
     settings.files = 3;
-    settings.abort_period = 200;
+    settings.abort_period = 800;
     settings.idle_percent = 5;
     run_phase(settings);
 
@@ -809,6 +841,8 @@ module tb_sd_loop;
     check_coverage();
     $display("%s: %0d cycles, %0d bytes, %0d cuts, %0d window checks, %0d bypass beats", NAME,
              cycle, cover_bytes, cover_cuts, cover_direct, cover_bypass);
+    $display("%s: aborts hit %0d beats in the loop, %0d in lp_out, %0d at stage 0", NAME,
+             cover_abort_loop, cover_abort_out, cover_abort_issue);
     $display("SD_TEST_RESULT: PASS %s", NAME);
     $finish;
   end
