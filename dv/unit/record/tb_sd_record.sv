@@ -157,6 +157,9 @@ module tb_sd_record;
 
   // output side
   int beat_index;
+  bit fairness_on;
+  int turns;
+  int last_turn[NUM_STREAMS];
   int record_tag;
   bit [63:0] expect_beats[8];
 
@@ -470,6 +473,7 @@ module tb_sd_record;
           && !(nodes[record_tag].closed && nodes[record_tag].digested && nodes[record_tag].resulted))
         fail($sformatf("chunk record of tag %0d before its result", record_tag));
       expected_record(record_tag);
+      if (fairness_on) check_turn(s);
     end
     if (m_axis_tid !== nodes[record_tag].stream) fail("TID changed inside a record");
     if (m_axis_tlast !== (beat_index == 7))
@@ -505,6 +509,17 @@ module tb_sd_record;
   // A sent tag is freed after every earlier node of its stream. A dropped tag
   // is skipped as soon as it heads the list, so it may overtake the one record
   // that is still leaving on the output.
+  // With every queued record ready, a stream gets its next turn only after
+  // each other stream that still holds records has had one.
+  task automatic check_turn(input int s);
+    for (int t = 0; t < NUM_STREAMS; t++) begin
+      if (t != s && order[t].size() > 0 && last_turn[s] >= 0 && last_turn[t] < last_turn[s])
+        fail($sformatf("stream %0d served twice while stream %0d waited", s, t));
+    end
+    turns++;
+    last_turn[s] = turns;
+  endtask
+
   task automatic take_free();
     int tag = int'(rec_free_tag);
     int s;
@@ -693,12 +708,16 @@ module tb_sd_record;
     done_before = records_received;
     ready_percent = 100;
     gaps = 0;
+    turns = 0;
+    foreach (last_turn[t]) last_turn[t] = -1;
+    fairness_on = 1'b1;
     while (m_axis_tvalid !== 1'b1) tick(1);
     first_cycle = cycle;
     while (records_received < done_before + pending) begin
       if (m_axis_tvalid !== 1'b1) gaps++;
       tick(1);
     end
+    fairness_on = 1'b0;
     $display("back to back: %0d records in %0d cycles, %0d idle cycles", pending,
              cycle - first_cycle, gaps);
     if (gaps != 0) fail($sformatf("%0d idle cycles between ready records", gaps));
