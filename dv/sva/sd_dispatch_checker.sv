@@ -143,7 +143,8 @@ module sd_dispatch_checker (
       queue_overrun[t] = beat && stg_s1_nbytes != 0 && tag_queued_q[t] && !tag_dropped_q[t] &&
           !drop_pending(6'(t)) && tag_stream_q[t] == bs &&
           WORD_W'(write_word - tag_start_q[t][SD_RING_PTR_W-1:4]) >= WORD_W'(SD_RING_WORDS);
-      if (tag_queued_q[t] && !tag_dropped_q[t] && !drop_pending(6'(t))) unread[tag_stream_q[t]] = 1'b1;
+      if (tag_queued_q[t] && !tag_dropped_q[t] && !drop_pending(6'(t)))
+        unread[tag_stream_q[t]] = 1'b1;
     end
   end
 
@@ -182,9 +183,11 @@ module sd_dispatch_checker (
 
   // tags
   a_tags_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(pool_count) + $countones(live_q) + int'(dsp_app0_valid) + int'(dsp_app1_valid) +
-      $countones(tag_free_pend_q) == SD_NUM_TAGS)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pool_count) + $countones(
+      live_q
+  ) + int'(dsp_app0_valid) + int'(dsp_app1_valid) + $countones(
+      tag_free_pend_q
+  ) == SD_NUM_TAGS)
   else fail("tags lost or duplicated");
 
   a_pool_enough :

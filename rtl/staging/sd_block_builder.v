@@ -4,8 +4,8 @@
 // up to five ring words back to back, is rotated into place and padded, and is
 // written to the slot's buffer four cycles after its last read.
 module sd_block_builder (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     input  wire         dsp_grant_valid,
     input  wire [  3:0] dsp_grant_slot,
@@ -89,7 +89,7 @@ module sd_block_builder (
   reg [PTR_W-1:0] slot_end_q[0:NSLOT-1];
   reg [SD_LEN_W-1:0] slot_len_q[0:NSLOT-1];
 
-  // per stream, chunks whose final block was started and was built
+  // finals started and built
   reg [SEQ_W-1:0] fin_seq_q[0:NSTREAM-1];
   reg [SEQ_W-1:0] rd_seq_q[0:NSTREAM-1];
 
@@ -103,6 +103,8 @@ module sd_block_builder (
   endgenerate
 
   // eligible slots
+  // A final block waits until the stream's previous chunk has started its own
+  // final block, which keeps a stream's digests close to record order.
   reg [NSLOT-1:0] eligible;
   reg [NSLOT-1:0] slot_free;
   reg [PTR_W-1:0] remain;
@@ -159,9 +161,9 @@ module sd_block_builder (
 
   wire job_killed = dsp_kill[job_slot_q];
   wire next_killed = dsp_kill[next_slot_q];
-  assign dsp_rd_valid = job_valid_q && !job_killed && job_left_q != {COUNT_W{1'b0}};
+  assign dsp_rd_valid  = job_valid_q && !job_killed && job_left_q != {COUNT_W{1'b0}};
   assign dsp_rd_stream = job_stream_q;
-  assign dsp_rd_addr = job_addr_q;
+  assign dsp_rd_addr   = job_addr_q;
   wire read_go = dsp_rd_valid && stg_rd_ready;
   wire job_done = job_valid_q && !job_killed &&
       (job_left_q == {COUNT_W{1'b0}} || (job_left_q == COUNT_ONE && stg_rd_ready));
@@ -178,7 +180,8 @@ module sd_block_builder (
   wire [FILL_W-1:0] next_fill = next_mark ? {FILL_W{1'b0}} :
       next_short ? {1'b0, next_remain[5:0]} : FULL_BLOCK;
   wire next_marker = next_short && !next_mark;
-  wire next_last = next_closed && (next_mark || (next_short && next_remain[5:0] <= LAST_DATA_FINAL));
+  wire next_fits = next_short && next_remain[5:0] <= LAST_DATA_FINAL;
+  wire next_last = next_closed && (next_mark || next_fits);
   wire [FILL_W-1:0] next_span = {3'd0, next_rd[3:0]} + next_fill;
   wire [COUNT_W-1:0] next_words = (next_fill == {FILL_W{1'b0}}) ? {COUNT_W{1'b0}} :
       next_span[FILL_W-1:4] + {2'd0, next_span[3:0] != 4'd0};
@@ -206,7 +209,7 @@ module sd_block_builder (
       job_rd_new_q <= {PTR_W{1'b0}};
     end else begin
       if (pick) begin
-        rr_mask_q <= ~((pick_onehot << 1) - SLOT_ONE);
+        rr_mask_q   <= ~((pick_onehot << 1) - SLOT_ONE);
         next_slot_q <= pick_slot;
       end
       next_valid_q <= pick || (next_valid_q && !next_take && !next_killed);
@@ -237,7 +240,7 @@ module sd_block_builder (
     end
   end
 
-  // ring words of the job, in read order
+  // gathered ring words
   reg capture_q;
   reg [COUNT_W-1:0] capture_word_q;
   reg [SD_RING_WORD_W-1:0] gather_q[0:READ_WORDS-1];
@@ -258,7 +261,7 @@ module sd_block_builder (
     end
   end
 
-  // last word in flight, then rotate and pad
+  // wait and form stages
   reg wait_valid_q;
   reg [SD_SLOT_W-1:0] wait_slot_q;
   reg [SD_TAG_W-1:0] wait_tag_q;
@@ -333,13 +336,13 @@ module sd_block_builder (
     end
   end
 
-  // rotate the gathered words so the block starts at byte 0
+  // rotate into place
   wire [SD_RING_WORD_W*READ_WORDS-1:0] gather_flat = {
     gather_q[4], gather_q[3], gather_q[2], gather_q[1], gather_q[0]
   };
   wire [SD_LEN_W+2:0] bit_length = {form_len_q, 3'b000};
 
-  // message bytes, then 0x80, zeros and the bit length in the last 8 bytes
+  // SHA-256 padding
   reg [SD_BLOCK_W-1:0] block_data;
   genvar lane;
   generate
@@ -370,7 +373,9 @@ module sd_block_builder (
     end
   end
 
-  // oldest live chunk of the job's stream, and the chunk behind it
+  // release point
+  // When a stream's oldest chunk finishes, the release point moves to the read
+  // position of the next chunk if a slot already hashes it.
   reg [NSLOT-1:0] successor_hit;
   reg [PTR_W-1:0] successor_rd;
   always @* begin
@@ -387,9 +392,9 @@ module sd_block_builder (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dsp_rel_valid <= 1'b0;
+      dsp_rel_valid  <= 1'b0;
       dsp_rel_stream <= {SD_STREAM_W{1'b0}};
-      dsp_rel_word <= {WORD_W{1'b0}};
+      dsp_rel_word   <= {WORD_W{1'b0}};
     end else begin
       dsp_rel_valid <= job_done && job_oldest;
       dsp_rel_stream <= job_stream_q;
@@ -401,13 +406,13 @@ module sd_block_builder (
   // slot control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= {NSLOT{1'b0}};
+      slot_valid_q  <= {NSLOT{1'b0}};
       slot_closed_q <= {NSLOT{1'b0}};
-      slot_first_q <= {NSLOT{1'b0}};
-      slot_mark_q <= {NSLOT{1'b0}};
-      slot_done_q <= {NSLOT{1'b0}};
-      slot_busy_q <= {NSLOT{1'b0}};
-      slot_final_q <= {NSLOT{1'b0}};
+      slot_first_q  <= {NSLOT{1'b0}};
+      slot_mark_q   <= {NSLOT{1'b0}};
+      slot_done_q   <= {NSLOT{1'b0}};
+      slot_busy_q   <= {NSLOT{1'b0}};
+      slot_final_q  <= {NSLOT{1'b0}};
       for (q = 0; q < NSLOT; q = q + 1) begin
         slot_cool_q[q] <= {COOL_W{1'b0}};
       end
@@ -415,26 +420,27 @@ module sd_block_builder (
       for (q = 0; q < NSLOT; q = q + 1) begin
         if (dsp_kill[q] || sha_slot_done[q]) begin
           slot_valid_q[q] <= 1'b0;
-          slot_busy_q[q] <= 1'b0;
-          slot_done_q[q] <= 1'b0;
+          slot_busy_q[q]  <= 1'b0;
+          slot_done_q[q]  <= 1'b0;
           slot_final_q[q] <= 1'b0;
         end else if (dsp_grant_valid && dsp_grant_slot == q[SD_SLOT_W-1:0]) begin
-          slot_valid_q[q] <= 1'b1;
+          slot_valid_q[q]  <= 1'b1;
           slot_closed_q[q] <= dsp_grant_closed;
-          slot_first_q[q] <= 1'b1;
-          slot_mark_q[q] <= 1'b0;
-          slot_done_q[q] <= 1'b0;
-          slot_busy_q[q] <= 1'b0;
-          slot_final_q[q] <= 1'b0;
+          slot_first_q[q]  <= 1'b1;
+          slot_mark_q[q]   <= 1'b0;
+          slot_done_q[q]   <= 1'b0;
+          slot_busy_q[q]   <= 1'b0;
+          slot_final_q[q]  <= 1'b0;
         end else begin
           if (dsp_slot_close_valid && dsp_slot_close_slot == q[SD_SLOT_W-1:0]) begin
             slot_closed_q[q] <= 1'b1;
           end
           if (job_done && job_slot_q == q[SD_SLOT_W-1:0]) begin
             slot_first_q[q] <= 1'b0;
-            slot_mark_q[q] <= slot_mark_q[q] || job_marker_q;
-            slot_done_q[q] <= job_last_q;
+            slot_mark_q[q]  <= slot_mark_q[q] || job_marker_q;
+            slot_done_q[q]  <= job_last_q;
           end
+          // Busy holds through the write cycle, as sha_buf_empty drops a cycle late.
           if (pick && pick_slot == q[SD_SLOT_W-1:0]) begin
             slot_busy_q[q] <= 1'b1;
           end else if (dsp_blk_valid && dsp_blk_slot == q[SD_SLOT_W-1:0]) begin
@@ -447,6 +453,7 @@ module sd_block_builder (
           end
         end
 
+        // A killed slot rests until the bank has emptied its buffer.
         if (dsp_kill[q]) begin
           slot_cool_q[q] <= KILL_COOL;
         end else if (slot_cool_q[q] != {COOL_W{1'b0}}) begin
@@ -456,7 +463,7 @@ module sd_block_builder (
     end
   end
 
-  // slot data, written at the grant before any use
+  // slot data
   always @(posedge clk) begin
     for (q = 0; q < NSLOT; q = q + 1) begin
       if (dsp_grant_valid && dsp_grant_slot == q[SD_SLOT_W-1:0]) begin
@@ -478,7 +485,7 @@ module sd_block_builder (
     end
   end
 
-  // final blocks started and built, per stream
+  // finals per stream
   reg [NSTREAM-1:0] final_started;
   always @* begin
     final_started = {NSTREAM{1'b0}};
@@ -493,7 +500,7 @@ module sd_block_builder (
     if (!rst_n) begin
       for (s = 0; s < NSTREAM; s = s + 1) begin
         fin_seq_q[s] <= {SEQ_W{1'b0}};
-        rd_seq_q[s] <= {SEQ_W{1'b0}};
+        rd_seq_q[s]  <= {SEQ_W{1'b0}};
       end
     end else begin
       for (s = 0; s < NSTREAM; s = s + 1) begin

@@ -4,35 +4,35 @@
 // chunks queue for a hash slot in arrival order. An abort drops the stream's
 // open chunk, then appends the ABORT marker while the stream is held at issue.
 module sd_dispatch (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire         stg_s1_valid,
-    input  wire [  3:0] stg_s1_stream,
-    input  wire [  3:0] stg_s1_nbytes,
-    input  wire         stg_s1_final,
-    input  wire [ 47:0] stg_s1_base,
-    input  wire         stg_s1_open,
-    input  wire [  2:0] stg_s1_open_pos,
-    input  wire         stg_s1_cut,
-    input  wire [  2:0] stg_s1_cut_pos,
-    input  wire [  1:0] stg_s1_cut_reason,
-    input  wire [ 16:0] stg_s1_cut_len,
-    input  wire         stg_s1_end,
-    input  wire [ 16:0] stg_s1_end_len,
-    input  wire [ 12:0] stg_s1_ring,
+    input wire        stg_s1_valid,
+    input wire [ 3:0] stg_s1_stream,
+    input wire [ 3:0] stg_s1_nbytes,
+    input wire        stg_s1_final,
+    input wire [47:0] stg_s1_base,
+    input wire        stg_s1_open,
+    input wire [ 2:0] stg_s1_open_pos,
+    input wire        stg_s1_cut,
+    input wire [ 2:0] stg_s1_cut_pos,
+    input wire [ 1:0] stg_s1_cut_reason,
+    input wire [16:0] stg_s1_cut_len,
+    input wire        stg_s1_end,
+    input wire [16:0] stg_s1_end_len,
+    input wire [12:0] stg_s1_ring,
 
-    input  wire         reg_abort_valid,
-    input  wire [ 15:0] reg_abort_mask,
-    input  wire         stg_tok_valid,
-    input  wire [ 15:0] stg_tok_mask,
-    input  wire [ 79:0] stg_tok_count,
+    input wire        reg_abort_valid,
+    input wire [15:0] reg_abort_mask,
+    input wire        stg_tok_valid,
+    input wire [15:0] stg_tok_mask,
+    input wire [79:0] stg_tok_count,
 
-    input  wire         iss_rsv_valid,
-    input  wire [  3:0] iss_rsv_stream,
-    input  wire         iss_rsv_final,
-    output reg          dsp_tag_room,
-    output reg  [ 15:0] dsp_hold,
+    input  wire        iss_rsv_valid,
+    input  wire [ 3:0] iss_rsv_stream,
+    input  wire        iss_rsv_final,
+    output reg         dsp_tag_room,
+    output reg  [15:0] dsp_hold,
 
     input  wire [207:0] stg_wr_byte,
     output reg  [ 15:0] dsp_live,
@@ -56,32 +56,32 @@ module sd_dispatch (
     input  wire [ 15:0] sha_blk_start,
     input  wire [ 15:0] sha_slot_done,
 
-    output reg          dsp_app0_valid,
-    output reg  [  5:0] dsp_app0_tag,
-    output reg  [  3:0] dsp_app0_stream,
-    output reg  [  1:0] dsp_app0_kind,
-    output reg  [ 47:0] dsp_app0_offset,
-    output reg  [  7:0] dsp_app0_count,
-    output reg          dsp_app1_valid,
-    output reg  [  5:0] dsp_app1_tag,
-    output reg  [  3:0] dsp_app1_stream,
-    output reg  [  1:0] dsp_app1_kind,
-    output reg  [ 47:0] dsp_app1_offset,
-    output reg  [  7:0] dsp_app1_count,
-    output reg          dsp_close0_valid,
-    output reg  [  5:0] dsp_close0_tag,
-    output reg  [ 16:0] dsp_close0_len,
-    output reg  [  1:0] dsp_close0_reason,
-    output reg          dsp_close1_valid,
-    output reg  [  5:0] dsp_close1_tag,
-    output reg  [ 16:0] dsp_close1_len,
-    output reg  [  1:0] dsp_close1_reason,
-    output reg          dsp_drop_valid,
-    output reg  [  5:0] dsp_drop_tag,
-    input  wire         rec_free_valid,
-    input  wire [  5:0] rec_free_tag,
+    output reg         dsp_app0_valid,
+    output reg  [ 5:0] dsp_app0_tag,
+    output reg  [ 3:0] dsp_app0_stream,
+    output reg  [ 1:0] dsp_app0_kind,
+    output reg  [47:0] dsp_app0_offset,
+    output reg  [ 7:0] dsp_app0_count,
+    output reg         dsp_app1_valid,
+    output reg  [ 5:0] dsp_app1_tag,
+    output reg  [ 3:0] dsp_app1_stream,
+    output reg  [ 1:0] dsp_app1_kind,
+    output reg  [47:0] dsp_app1_offset,
+    output reg  [ 7:0] dsp_app1_count,
+    output reg         dsp_close0_valid,
+    output reg  [ 5:0] dsp_close0_tag,
+    output reg  [16:0] dsp_close0_len,
+    output reg  [ 1:0] dsp_close0_reason,
+    output reg         dsp_close1_valid,
+    output reg  [ 5:0] dsp_close1_tag,
+    output reg  [16:0] dsp_close1_len,
+    output reg  [ 1:0] dsp_close1_reason,
+    output reg         dsp_drop_valid,
+    output reg  [ 5:0] dsp_drop_tag,
+    input  wire        rec_free_valid,
+    input  wire [ 5:0] rec_free_tag,
 
-    output wire         dsp_idle
+    output wire dsp_idle
 );
 
   // The shared include also holds constants of the other units.
@@ -139,13 +139,13 @@ module sd_dispatch (
   reg [NTAG-1:0] tag_dropped_q;
   reg [NTAG-1:0] tag_free_pend_q;
 
-  // grant queue, chunk tags in arrival order
+  // grant queue
   reg [SD_TAG_W-1:0] grant_fifo_q[0:NTAG-1];
   reg [SD_TAG_W-1:0] grant_rd_q;
   reg [SD_TAG_W-1:0] grant_wr_q;
   reg [COUNT_W-1:0] grant_count_q;
 
-  // tags reserved at issue, not yet used
+  // reserved tags
   reg [COUNT_W-1:0] held_total_q;
 
   wire [5:0] pool_head0;
@@ -190,7 +190,8 @@ module sd_dispatch (
   wire grant_skip = grant_any && grant_drop;
   wire grant_go = grant_any && !grant_drop && (|bld_slot_free);
   wire grant_closing = old_close && bs == grant_stream && grant_is_open;
-  wire grant_stays_open = grant_is_open && !(beat && bs == grant_stream && (old_close || stg_s1_final));
+  wire grant_beat = beat && bs == grant_stream;
+  wire grant_stays_open = grant_is_open && !(grant_beat && (old_close || stg_s1_final));
   reg [SD_SLOT_W-1:0] grant_slot;
   always @* begin
     grant_slot = {SD_SLOT_W{1'b0}};
@@ -214,7 +215,7 @@ module sd_dispatch (
   wire drop_go = |drop_pend_q;
   wire [SD_TAG_W-1:0] drop_tag = open_tag_q[drop_stream];
 
-  // ABORT markers, after the stream's drop, when app1 is free and a tag is spare
+  // ABORT markers
   reg [NSTREAM-1:0] mark_ready;
   reg [NSTREAM-1:0] mark_pending;
   reg [SD_STREAM_W-1:0] mark_stream;
@@ -222,17 +223,21 @@ module sd_dispatch (
     mark_stream = {SD_STREAM_W{1'b0}};
     for (s = NSTREAM - 1; s >= 0; s = s - 1) begin
       mark_pending[s] = mark_cnt_q[s] != {MARK_CNT_W{1'b0}};
-      mark_ready[s] = mark_pending[s] && !drop_pend_q[s];
+      mark_ready[s]   = mark_pending[s] && !drop_pend_q[s];
       if (mark_ready[s]) begin
         mark_stream = s[SD_STREAM_W-1:0];
       end
     end
   end
   wire [COUNT_W-1:0] tags_spare = pool_count - held_total_q;
+  // A marker leaves four tags for the two issues that tag room may not have
+  // counted yet.
   wire mark_go = (|mark_ready) && !end_node && tags_spare >= MARKER_TAGS;
   wire [SD_INST_W-1:0] mark_count = mark_count_q[{mark_stream, mark_rd_q[mark_stream]}];
 
   // tags taken and returned
+  // A tag freed while its dropped chunk still waits in the grant queue goes back
+  // to the pool when the queue skips it, so the stale entry never meets a reuse.
   wire [1:0] pool_take = {1'b0, chunk_new} + {1'b0, end_node} + {1'b0, mark_go};
   wire free_defer = rec_free_valid && tag_queued_q[rec_free_tag] &&
       !(grant_skip && grant_tag == rec_free_tag);
@@ -252,7 +257,7 @@ module sd_dispatch (
       .dsp_pool_count     (pool_count)
   );
 
-  // reservations: one tag for a beat, two for a final beat
+  // tag reservations
   wire iss_keep = iss_rsv_valid && !tok_hit[iss_rsv_stream];
   wire [COUNT_W-1:0] iss_need = !iss_keep ? {COUNT_W{1'b0}} : iss_rsv_final ? COUNT_TWO : COUNT_ONE;
   wire [COUNT_W-1:0] beat_need = !beat ? {COUNT_W{1'b0}} : stg_s1_final ? COUNT_TWO : COUNT_ONE;
@@ -269,7 +274,7 @@ module sd_dispatch (
   wire [COUNT_W-1:0] pool_count_d = pool_count + {{(COUNT_W - 1) {1'b0}}, pool_put0} +
       {{(COUNT_W - 1) {1'b0}}, pool_put1} - {{(COUNT_W - 2) {1'b0}}, pool_take};
 
-  // slots to kill, the open chunks of aborted streams that hold one
+  // slots to kill
   reg [SD_NUM_SLOTS-1:0] kill;
   always @* begin
     kill = {SD_NUM_SLOTS{1'b0}};
@@ -296,13 +301,13 @@ module sd_dispatch (
       open_granted_q <= {NSTREAM{1'b0}};
       drop_pend_q <= {NSTREAM{1'b0}};
       for (s = 0; s < NSTREAM; s = s + 1) begin
-        open_tag_q[s] <= {SD_TAG_W{1'b0}};
+        open_tag_q[s]  <= {SD_TAG_W{1'b0}};
         open_slot_q[s] <= {SD_SLOT_W{1'b0}};
         alloc_seq_q[s] <= {SEQ_W{1'b0}};
         held_tags_q[s] <= {HELD_W{1'b0}};
         close_off_q[s] <= {SD_OFFSET_W{1'b0}};
-        mark_cnt_q[s] <= {MARK_CNT_W{1'b0}};
-        mark_rd_q[s] <= {MARK_PTR_W{1'b0}};
+        mark_cnt_q[s]  <= {MARK_CNT_W{1'b0}};
+        mark_rd_q[s]   <= {MARK_PTR_W{1'b0}};
       end
       for (t = 0; t < NSTREAM * MARK_DEPTH; t = t + 1) begin
         mark_count_q[t] <= {SD_INST_W{1'b0}};
@@ -326,7 +331,7 @@ module sd_dispatch (
             drop_pend_q[s] <= 1'b1;
             alloc_seq_q[s] <= alloc_seq_q[s] - SEQ_ONE;
           end
-          open_valid_q[s] <= 1'b0;
+          open_valid_q[s]   <= 1'b0;
           open_granted_q[s] <= 1'b0;
         end else if (beat && bs == s[SD_STREAM_W-1:0]) begin
           if (chunk_new && !end_close) begin
@@ -334,7 +339,7 @@ module sd_dispatch (
             open_tag_q[s] <= tag_a;
             open_granted_q[s] <= 1'b0;
           end else if (old_close || stg_s1_final) begin
-            open_valid_q[s] <= 1'b0;
+            open_valid_q[s]   <= 1'b0;
             open_granted_q[s] <= 1'b0;
           end else if (grant_go && grant_stream == s[SD_STREAM_W-1:0] && grant_stays_open) begin
             open_granted_q[s] <= 1'b1;
@@ -352,7 +357,7 @@ module sd_dispatch (
           drop_pend_q[s] <= 1'b0;
         end
 
-        // offset after the last closed chunk of the instance
+        // ABORT offset
         if (mark_go && mark_stream == s[SD_STREAM_W-1:0]) begin
           close_off_q[s] <= {SD_OFFSET_W{1'b0}};
         end else if (beat && bs == s[SD_STREAM_W-1:0]) begin
@@ -363,10 +368,11 @@ module sd_dispatch (
           end
         end
 
-        // ABORT markers waiting, with the instance counts sampled at the abort
+        // waiting ABORT markers
         if (tok_hit[s]) begin
-          mark_count_q[{s[SD_STREAM_W-1:0], mark_rd_q[s] + mark_cnt_q[s][MARK_PTR_W-1:0]}] <=
-              stg_tok_count[SD_INST_W*s+:SD_INST_W];
+          mark_count_q[{
+            s[SD_STREAM_W-1:0], mark_rd_q[s]+mark_cnt_q[s][MARK_PTR_W-1:0]
+          }] <= stg_tok_count[SD_INST_W*s+:SD_INST_W];
         end
         if (mark_go && mark_stream == s[SD_STREAM_W-1:0]) begin
           mark_rd_q[s] <= mark_rd_q[s] + MARK_PTR_ONE;
@@ -404,13 +410,13 @@ module sd_dispatch (
         tag_queued_q[grant_tag] <= 1'b0;
       end
       if (grant_skip) begin
-        tag_dropped_q[grant_tag] <= 1'b0;
+        tag_dropped_q[grant_tag]   <= 1'b0;
         tag_free_pend_q[grant_tag] <= 1'b0;
       end
     end
   end
 
-  // tag data, written when the node is made and when its chunk is cut
+  // tag data
   always @(posedge clk) begin
     if (chunk_new) begin
       tag_stream_q[tag_a] <= bs;
@@ -506,7 +512,8 @@ module sd_dispatch (
     end
   end
 
-  // hold, tag room and kills to the neighbours
+  // issue and SHA controls
+  // Tag room stays low while a marker waits, so the loop drains and app1 frees.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dsp_hold <= {NSTREAM{1'b0}};

@@ -5,35 +5,35 @@
 // read position. An abort rewinds the write side to the word after the stream's
 // last closed chunk.
 module sd_staging (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire         lp_out_valid,
-    input  wire [  3:0] lp_out_stream,
-    input  wire [ 63:0] lp_out_data,
-    input  wire [  3:0] lp_out_nbytes,
-    input  wire         lp_out_final,
-    input  wire [ 47:0] lp_out_base,
-    input  wire         lp_out_open,
-    input  wire [  2:0] lp_out_open_pos,
-    input  wire         lp_out_cut,
-    input  wire [  2:0] lp_out_cut_pos,
-    input  wire [  1:0] lp_out_cut_reason,
-    input  wire [ 16:0] lp_out_cut_len,
-    input  wire         lp_out_end,
-    input  wire [ 16:0] lp_out_end_len,
+    input wire        lp_out_valid,
+    input wire [ 3:0] lp_out_stream,
+    input wire [63:0] lp_out_data,
+    input wire [ 3:0] lp_out_nbytes,
+    input wire        lp_out_final,
+    input wire [47:0] lp_out_base,
+    input wire        lp_out_open,
+    input wire [ 2:0] lp_out_open_pos,
+    input wire        lp_out_cut,
+    input wire [ 2:0] lp_out_cut_pos,
+    input wire [ 1:0] lp_out_cut_reason,
+    input wire [16:0] lp_out_cut_len,
+    input wire        lp_out_end,
+    input wire [16:0] lp_out_end_len,
 
-    input  wire         iss_rsv_valid,
-    input  wire [  3:0] iss_rsv_stream,
-    input  wire         iss_rsv_final,
-    input  wire         iss_rsv_empty,
-    output reg  [ 15:0] stg_room,
-    output wire         dsp_tag_room,
-    output wire [ 15:0] dsp_hold,
+    input  wire        iss_rsv_valid,
+    input  wire [ 3:0] iss_rsv_stream,
+    input  wire        iss_rsv_final,
+    input  wire        iss_rsv_empty,
+    output reg  [15:0] stg_room,
+    output wire        dsp_tag_room,
+    output wire [15:0] dsp_hold,
 
-    input  wire         reg_abort_valid,
-    input  wire [ 15:0] reg_abort_mask,
-    input  wire [ 79:0] ing_inst_pending,
+    input wire        reg_abort_valid,
+    input wire [15:0] reg_abort_mask,
+    input wire [79:0] ing_inst_pending,
 
     output wire         dsp_blk_valid,
     output wire [  3:0] dsp_blk_slot,
@@ -46,33 +46,33 @@ module sd_staging (
     input  wire [ 15:0] sha_blk_start,
     input  wire [ 15:0] sha_slot_done,
 
-    output wire         dsp_app0_valid,
-    output wire [  5:0] dsp_app0_tag,
-    output wire [  3:0] dsp_app0_stream,
-    output wire [  1:0] dsp_app0_kind,
-    output wire [ 47:0] dsp_app0_offset,
-    output wire [  7:0] dsp_app0_count,
-    output wire         dsp_app1_valid,
-    output wire [  5:0] dsp_app1_tag,
-    output wire [  3:0] dsp_app1_stream,
-    output wire [  1:0] dsp_app1_kind,
-    output wire [ 47:0] dsp_app1_offset,
-    output wire [  7:0] dsp_app1_count,
-    output wire         dsp_close0_valid,
-    output wire [  5:0] dsp_close0_tag,
-    output wire [ 16:0] dsp_close0_len,
-    output wire [  1:0] dsp_close0_reason,
-    output wire         dsp_close1_valid,
-    output wire [  5:0] dsp_close1_tag,
-    output wire [ 16:0] dsp_close1_len,
-    output wire [  1:0] dsp_close1_reason,
-    output wire         dsp_drop_valid,
-    output wire [  5:0] dsp_drop_tag,
-    input  wire         rec_free_valid,
-    input  wire [  5:0] rec_free_tag,
+    output wire        dsp_app0_valid,
+    output wire [ 5:0] dsp_app0_tag,
+    output wire [ 3:0] dsp_app0_stream,
+    output wire [ 1:0] dsp_app0_kind,
+    output wire [47:0] dsp_app0_offset,
+    output wire [ 7:0] dsp_app0_count,
+    output wire        dsp_app1_valid,
+    output wire [ 5:0] dsp_app1_tag,
+    output wire [ 3:0] dsp_app1_stream,
+    output wire [ 1:0] dsp_app1_kind,
+    output wire [47:0] dsp_app1_offset,
+    output wire [ 7:0] dsp_app1_count,
+    output wire        dsp_close0_valid,
+    output wire [ 5:0] dsp_close0_tag,
+    output wire [16:0] dsp_close0_len,
+    output wire [ 1:0] dsp_close0_reason,
+    output wire        dsp_close1_valid,
+    output wire [ 5:0] dsp_close1_tag,
+    output wire [16:0] dsp_close1_len,
+    output wire [ 1:0] dsp_close1_reason,
+    output wire        dsp_drop_valid,
+    output wire [ 5:0] dsp_drop_tag,
+    input  wire        rec_free_valid,
+    input  wire [ 5:0] rec_free_tag,
 
-    output wire         stg_idle,
-    output wire         dsp_idle
+    output wire stg_idle,
+    output wire dsp_idle
 );
 
   // The shared include also holds constants of the other units.
@@ -90,7 +90,7 @@ module sd_staging (
 
   integer s;
 
-  // loop exit stage, the beat at the loop output in an abort cycle is dropped
+  // loop exit stage
   reg s1_valid_q;
   reg [SD_STREAM_W-1:0] s1_stream_q;
   reg [SD_BEAT_W-1:0] s1_data_q;
@@ -106,7 +106,8 @@ module sd_staging (
   reg s1_end_q;
   reg [SD_LEN_W-1:0] s1_end_len_q;
 
-  // abort token, one cycle behind the abort so it follows the beats kept
+  // The abort token trails the abort by a cycle, behind a beat that left the
+  // loop earlier and is kept.
   reg tok_valid_q;
   reg [NSTREAM-1:0] tok_mask_q;
   reg [SD_INST_W*NSTREAM-1:0] tok_count_q;
@@ -130,6 +131,7 @@ module sd_staging (
       tok_mask_q <= {NSTREAM{1'b0}};
       tok_count_q <= {(SD_INST_W * NSTREAM) {1'b0}};
     end else begin
+      // A beat at the loop output in an abort cycle still belongs to the loop.
       s1_valid_q <= lp_out_valid && !(reg_abort_valid && reg_abort_mask[lp_out_stream]);
       if (lp_out_valid) begin
         s1_stream_q <= lp_out_stream;
@@ -146,7 +148,7 @@ module sd_staging (
         s1_end_len_q <= lp_out_end_len;
       end
       tok_valid_q <= reg_abort_valid;
-      tok_mask_q <= reg_abort_valid ? reg_abort_mask : {NSTREAM{1'b0}};
+      tok_mask_q  <= reg_abort_valid ? reg_abort_mask : {NSTREAM{1'b0}};
       if (reg_abort_valid) begin
         tok_count_q <= ing_inst_pending;
       end
@@ -159,7 +161,7 @@ module sd_staging (
     end
   end
 
-  // ring pointers: write and reservation in halves, release in words
+  // ring pointers, halves and words
   reg [HALF_W-1:0] wr_q[0:NSTREAM-1];
   reg [HALF_W-1:0] rsv_q[0:NSTREAM-1];
   reg [WORD_W-1:0] rel_q[0:NSTREAM-1];
@@ -222,10 +224,9 @@ module sd_staging (
 
       // The rewind rounds up to a whole word, so the next full-word write
       // never lands on the tail of a closed chunk that is still unread.
-      rewind_word = last_end_q[s][PTR_W-1:4] +
-          {WORD_ZERO[WORD_W-1:1], last_end_q[s][3:0] != 4'd0};
+      rewind_word = last_end_q[s][PTR_W-1:4] + {WORD_ZERO[WORD_W-1:1], last_end_q[s][3:0] != 4'd0};
       if (tok_mask_q[s]) begin
-        wr_d[s] = {rewind_word, 1'b0};
+        wr_d[s]  = {rewind_word, 1'b0};
         rsv_d[s] = {rewind_word, 1'b0};
         if (!dsp_live[s]) begin
           rel_d[s] = rewind_word;
@@ -234,7 +235,8 @@ module sd_staging (
         end
       end
 
-      // room for one more half, a half that starts a word needs the word
+      // A half that starts a word needs the whole word free, as the write has
+      // no mask.
       rsv_words = rsv_d[s][HALF_W-1:1] + {WORD_ZERO[WORD_W-1:1], rsv_d[s][0]};
       used_words = rsv_words - rel_d[s];
       room_d[s] = rsv_d[s][0] || !used_words[WORD_W-1];
@@ -273,7 +275,7 @@ module sd_staging (
   wire [SD_RING_WORD_W-1:0] ring_wdata = {s1_data_q, s1_wr[0] ? held_q[s1_stream_q] : s1_data_q};
   wire stg_rd_ready = !(s1_write && s1_stream_q == dsp_rd_stream);
 
-  // ring RAMs, loop writes win over builder reads
+  // ring RAMs, builder reads retry
   wire [SD_RING_WORD_W-1:0] ring_rdata[0:NSTREAM-1];
   genvar ring;
   generate
@@ -306,8 +308,8 @@ module sd_staging (
   end
   wire [SD_RING_WORD_W-1:0] stg_rd_data = ring_rdata[rd_stream_q];
 
-  // write positions for the builder's staged-byte test
-  wire [PTR_W*NSTREAM-1:0] stg_wr_byte;
+  // write positions for the builder
+  wire [ PTR_W*NSTREAM-1:0] stg_wr_byte;
   genvar stream;
   generate
     for (stream = 0; stream < NSTREAM; stream = stream + 1) begin : g_wr_byte

@@ -46,7 +46,7 @@ module sd_tag_pool (
         entry_q[wr_ptr_q] <= dsp_pool_put0_tag;
       end
       if (dsp_pool_put1_valid) begin
-        entry_q[dsp_pool_put0_valid ? wr_ptr_next : wr_ptr_q] <= dsp_pool_put1_tag;
+        entry_q[dsp_pool_put0_valid?wr_ptr_next : wr_ptr_q] <= dsp_pool_put1_tag;
       end
       wr_ptr_q <= wr_ptr_q + {{(SD_TAG_W - 2) {1'b0}}, put_count};
       rd_ptr_q <= rd_ptr_q + {{(SD_TAG_W - 2) {1'b0}}, dsp_pool_take};

@@ -1,5 +1,4 @@
-// Unit testbench of the staging and dispatch unit, with the issue, loop, SHA
-// bank and record unit modelled around it
+// Unit testbench of staging and dispatch, with models of its neighbours
 module tb_staging;
   /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
@@ -342,10 +341,10 @@ module tb_staging;
   // files
   function automatic file_c new_file(input longint len, input int chunk_min, input int chunk_max,
                                      input int exact_end_pct);
-    file_c file = new();
+    file_c  file = new();
     longint pos = 0;
     file.inst = next_inst++;
-    file.len = len;
+    file.len  = len;
     while (pos < len) begin
       longint rest = len - pos;
       int size = $urandom_range(chunk_max, chunk_min);
@@ -369,7 +368,7 @@ module tb_staging;
   endfunction
 
   function automatic file_c fixed_file(input int sizes[$], input bit exact_end);
-    file_c file = new();
+    file_c  file = new();
     longint pos = 0;
     file.inst = next_inst++;
     foreach (sizes[i]) begin
@@ -414,7 +413,7 @@ module tb_staging;
     end
     if (beat.final_beat && chunks != 0 && file.reasons[chunks-1] == SD_REASON_END) begin
       beat.end_chunk = 1'b1;
-      beat.end_len = int'(file.len - ((chunks == 1) ? 0 : file.ends[chunks-2]));
+      beat.end_len   = int'(file.len - ((chunks == 1) ? 0 : file.ends[chunks-2]));
     end
     return beat;
   endfunction
@@ -432,11 +431,11 @@ module tb_staging;
     if (beat.cut) begin
       if (gen.open_chunk == null) fail("bench: cut without an open chunk");
       gen.close_offset = beat.base + beat.cut_pos + 1;
-      gen.open_chunk = null;
+      gen.open_chunk   = null;
     end
     if (beat.open) begin
       chunk_c chunk = new();
-      node_c node = new();
+      node_c  node = new();
       longint first = (beat.open_index == 0) ? 0 : beat.file.ends[beat.open_index-1];
       chunk.id = next_chunk_id++;
       chunk.stream = beat.stream;
@@ -459,7 +458,7 @@ module tb_staging;
     end
     if (beat.final_beat) begin
       node_c node = new();
-      node.kind = NODE_END;
+      node.kind   = NODE_END;
       node.offset = beat.file.len;
       gen.expected.push_back(node);
       gen.close_offset = 0;
@@ -478,11 +477,12 @@ module tb_staging;
       gen.open_chunk = null;
     end
     foreach (schedule[i]) begin
-      if (schedule[i].stream == s && schedule[i].out_cycle == at && eventful(schedule[i])) aborts_beat_dropped++;
+      if (schedule[i].stream == s && schedule[i].out_cycle == at && eventful(schedule[i]))
+        aborts_beat_dropped++;
     end
     if (gen.last_out == at - 1 && gen.last_eventful) aborts_beat_kept++;
-    node.kind = NODE_ABORT;
-    node.count = count;
+    node.kind   = NODE_ABORT;
+    node.count  = count;
     node.offset = gen.close_offset;
     gen.expected.push_back(node);
     gen.close_offset = 0;
@@ -505,7 +505,7 @@ module tb_staging;
   // the oldest chunk before this one in its stream that survives
   function automatic chunk_c previous_chunk(input chunk_c chunk);
     stream_c gen = streams[chunk.stream];
-    chunk_c found = null;
+    chunk_c  found = null;
     foreach (gen.chunks[i]) begin
       if (gen.chunks[i] == chunk) break;
       if (!gen.chunks[i].dropped) found = gen.chunks[i];
@@ -519,7 +519,8 @@ module tb_staging;
     for (int q = 0; q < NQ; q++) begin
       if (dsp_slot_kill[q]) begin
         if (slot_owner[q] == null) fail($sformatf("kill of free slot %0d", q));
-        if (!slot_owner[q].dropped) fail($sformatf("kill of slot %0d holding a surviving chunk", q));
+        if (!slot_owner[q].dropped)
+          fail($sformatf("kill of slot %0d holding a surviving chunk", q));
         if (dsp_blk_valid && dsp_blk_slot == 4'(q)) fail("block written in its slot's kill cycle");
         slot_owner[q] = null;
         sha_holder[q] = null;
@@ -534,9 +535,11 @@ module tb_staging;
       chunk_c chunk;
       int q = int'(dsp_blk_slot);
       int index;
-      if (!tag_map.exists(int'(dsp_blk_tag))) fail($sformatf("block for unknown tag %0d", dsp_blk_tag));
+      if (!tag_map.exists(int'(dsp_blk_tag)))
+        fail($sformatf("block for unknown tag %0d", dsp_blk_tag));
       chunk = tag_map[int'(dsp_blk_tag)];
-      if (chunk == null || slot_owner[q] != chunk) fail($sformatf("block of tag %0d in slot %0d not granted to it", dsp_blk_tag, q));
+      if (chunk == null || slot_owner[q] != chunk)
+        fail($sformatf("block of tag %0d in slot %0d not granted to it", dsp_blk_tag, q));
       if (!sha_buf_empty[q]) fail($sformatf("block into full buffer of slot %0d", q));
       if (dsp_blk_first) begin
         if (sha_holder[q] != null) fail($sformatf("first block into busy slot %0d", q));
@@ -547,21 +550,34 @@ module tb_staging;
         fail($sformatf("block of tag %0d in slot %0d that hashes another chunk", dsp_blk_tag, q));
       end
       index = chunk.blocks_written;
-      if (index >= chunk.nblocks) fail($sformatf("block %0d of a %0d-block chunk", index, chunk.nblocks));
-      if (dsp_blk_last != (index == chunk.nblocks - 1)) fail($sformatf("last flag wrong on block %0d", index));
+      if (index >= chunk.nblocks)
+        fail($sformatf("block %0d of a %0d-block chunk", index, chunk.nblocks));
+      if (dsp_blk_last != (index == chunk.nblocks - 1))
+        fail($sformatf("last flag wrong on block %0d", index));
       for (int k = 0; k < BLOCK_BYTES; k++) begin
         logic [7:0] want = padded_byte(chunk, index * BLOCK_BYTES + k);
         if (dsp_blk_data[8*k+:8] !== want) begin
-          fail($sformatf("chunk %0d (stream %0d offset %0d length %0d) block %0d byte %0d is %02x, want %02x",
-                         chunk.id, chunk.stream, chunk.start, chunk.len, index, k,
-                         dsp_blk_data[8*k+:8], want));
+          fail($sformatf(
+               "chunk %0d (stream %0d offset %0d length %0d) block %0d byte %0d is %02x, want %02x",
+               chunk.id,
+               chunk.stream,
+               chunk.start,
+               chunk.len,
+               index,
+               k,
+               dsp_blk_data[8*k+:8],
+               want
+               ));
         end
       end
       if (dsp_blk_last) begin
         chunk_c earlier = previous_chunk(chunk);
         if (earlier != null && !(earlier.final_started && earlier.final_start_cycle < cycle)) begin
-          fail($sformatf("final block of chunk %0d before chunk %0d started its final block", chunk.id,
-                         earlier.id));
+          fail($sformatf(
+               "final block of chunk %0d before chunk %0d started its final block",
+               chunk.id,
+               earlier.id
+               ));
         end
         finals_checked++;
       end
@@ -580,16 +596,20 @@ module tb_staging;
 
     // closes and appends, in the order a beat makes them
     if (dsp_close0_valid) check_close(dsp_close0_tag, dsp_close0_len, dsp_close0_reason);
-    if (dsp_app0_valid) check_append(dsp_app0_tag, dsp_app0_stream, dsp_app0_kind, dsp_app0_offset, dsp_app0_count);
+    if (dsp_app0_valid)
+      check_append(dsp_app0_tag, dsp_app0_stream, dsp_app0_kind, dsp_app0_offset, dsp_app0_count);
     if (dsp_close1_valid) check_close(dsp_close1_tag, dsp_close1_len, dsp_close1_reason);
-    if (dsp_app1_valid) check_append(dsp_app1_tag, dsp_app1_stream, dsp_app1_kind, dsp_app1_offset, dsp_app1_count);
+    if (dsp_app1_valid)
+      check_append(dsp_app1_tag, dsp_app1_stream, dsp_app1_kind, dsp_app1_offset, dsp_app1_count);
 
     if (dsp_drop_valid) begin
       chunk_c chunk;
-      if (!tag_map.exists(int'(dsp_drop_tag))) fail($sformatf("drop of unknown tag %0d", dsp_drop_tag));
+      if (!tag_map.exists(int'(dsp_drop_tag)))
+        fail($sformatf("drop of unknown tag %0d", dsp_drop_tag));
       chunk = tag_map[int'(dsp_drop_tag)];
       if (chunk == null) fail($sformatf("drop of marker tag %0d", dsp_drop_tag));
-      if (!chunk.dropped || chunk.drop_seen) fail($sformatf("unexpected drop of chunk %0d", chunk.id));
+      if (!chunk.dropped || chunk.drop_seen)
+        fail($sformatf("unexpected drop of chunk %0d", chunk.id));
       chunk.drop_seen = 1'b1;
       drops_seen++;
       last_progress = cycle;
@@ -602,7 +622,8 @@ module tb_staging;
       if (!tag_map.exists(tag)) fail($sformatf("grant of unknown tag %0d", tag));
       chunk = tag_map[tag];
       if (chunk == null) fail($sformatf("grant of marker tag %0d", tag));
-      if (chunk.dropped && cycle > chunk.drop_cycle) fail($sformatf("grant of chunk %0d after its abort", chunk.id));
+      if (chunk.dropped && cycle > chunk.drop_cycle)
+        fail($sformatf("grant of chunk %0d after its abort", chunk.id));
       if (slot_owner[int'(u_dut.u_dispatch.grant_slot)] != null) fail("grant of an owned slot");
       slot_owner[int'(u_dut.u_dispatch.grant_slot)] = chunk;
       while (grant_order.size() != 0 && grant_order[0] != chunk && grant_order[0].dropped) begin
@@ -625,39 +646,61 @@ module tb_staging;
     end
   endtask
 
-  task automatic check_close(input logic [5:0] tag, input logic [16:0] len, input logic [1:0] reason);
+  task automatic check_close(input logic [5:0] tag, input logic [16:0] len,
+                             input logic [1:0] reason);
     chunk_c chunk;
     if (!tag_map.exists(int'(tag))) fail($sformatf("close of unknown tag %0d", tag));
     chunk = tag_map[int'(tag)];
     if (chunk == null) fail($sformatf("close of marker tag %0d", tag));
-    if (chunk.dropped || chunk.closed_seen) fail($sformatf("unexpected close of chunk %0d", chunk.id));
+    if (chunk.dropped || chunk.closed_seen)
+      fail($sformatf("unexpected close of chunk %0d", chunk.id));
     if (int'(len) != chunk.len || int'(reason) != chunk.reason) begin
-      fail($sformatf("close of chunk %0d with length %0d reason %0d, want %0d reason %0d", chunk.id, len,
-                     reason, chunk.len, chunk.reason));
+      fail($sformatf(
+           "close of chunk %0d with length %0d reason %0d, want %0d reason %0d",
+           chunk.id,
+           len,
+           reason,
+           chunk.len,
+           chunk.reason
+           ));
     end
     chunk.closed_seen = 1'b1;
   endtask
 
-  task automatic check_append(input logic [5:0] tag, input logic [3:0] stream, input logic [1:0] kind,
-                              input logic [47:0] offset, input logic [7:0] count);
+  task automatic check_append(input logic [5:0] tag, input logic [3:0] stream,
+                              input logic [1:0] kind, input logic [47:0] offset,
+                              input logic [7:0] count);
     stream_c gen = streams[int'(stream)];
-    node_c node;
+    node_c   node;
     if (tag_map.exists(int'(tag))) fail($sformatf("tag %0d appended while in use", tag));
     if (gen.expected.size() == 0) fail($sformatf("unexpected node on stream %0d", stream));
     node = gen.expected.pop_front();
     case (node.kind)
-      NODE_CHUNK: if (kind != SD_KIND_CHUNK) fail($sformatf("stream %0d: node kind %0d, want CHUNK", stream, kind));
-      NODE_END: if (kind != SD_KIND_END) fail($sformatf("stream %0d: node kind %0d, want END", stream, kind));
-      default: if (kind != SD_KIND_ABORT) fail($sformatf("stream %0d: node kind %0d, want ABORT", stream, kind));
+      NODE_CHUNK:
+      if (kind != SD_KIND_CHUNK)
+        fail($sformatf("stream %0d: node kind %0d, want CHUNK", stream, kind));
+      NODE_END:
+      if (kind != SD_KIND_END) fail($sformatf("stream %0d: node kind %0d, want END", stream, kind));
+      default:
+      if (kind != SD_KIND_ABORT)
+        fail($sformatf("stream %0d: node kind %0d, want ABORT", stream, kind));
     endcase
     if (longint'(offset) != node.offset || int'(count) != node.count) begin
-      fail($sformatf("stream %0d: node offset %0d count %0d, want %0d and %0d", stream, offset, count,
-                     node.offset, node.count));
+      fail($sformatf(
+           "stream %0d: node offset %0d count %0d, want %0d and %0d",
+           stream,
+           offset,
+           count,
+           node.offset,
+           node.count
+           ));
     end
     if (node.kind == NODE_ABORT) begin
       foreach (gen.chunks[i]) begin
         if (gen.chunks[i].dropped && !gen.chunks[i].drop_seen && gen.chunks[i].tag >= 0) begin
-          fail($sformatf("ABORT marker of stream %0d before the drop of chunk %0d", stream, gen.chunks[i].id));
+          fail($sformatf(
+               "ABORT marker of stream %0d before the drop of chunk %0d", stream, gen.chunks[i].id
+               ));
         end
       end
     end
@@ -690,7 +733,8 @@ module tb_staging;
     next_blk_start = '0;
     next_slot_done = '0;
     for (int q = 0; q < NQ; q++) begin
-      if (sha_holder[q] != null && sha_done_at[q] != 0 && sha_done_at[q] <= cycle + 1) finish_slot(q);
+      if (sha_holder[q] != null && sha_done_at[q] != 0 && sha_done_at[q] <= cycle + 1)
+        finish_slot(q);
       if (sha_enabled && sha_full[q] && cycle + 1 >= sha_busy_until[q] &&
           cycle + 1 >= sha_full_since[q] + 2 + sha_wait[q]) begin
         chunk_c chunk = sha_holder[q];
@@ -721,15 +765,16 @@ module tb_staging;
       end
     end
     if (ready.size() != 0) begin
-      int s = ready[$urandom_range(ready.size() - 1)];
+      int s = ready[$urandom_range(ready.size()-1)];
       node_c head = records[s].pop_front();
       if (head.kind == NODE_CHUNK) begin
-        if (!head.chunk.dropped && !head.chunk.closed_seen) fail($sformatf("chunk %0d digested unclosed", head.chunk.id));
+        if (!head.chunk.dropped && !head.chunk.closed_seen)
+          fail($sformatf("chunk %0d digested unclosed", head.chunk.id));
         head.chunk.freed = 1'b1;
       end
       tag_map.delete(head.tag);
       next_free_valid = 1'b1;
-      next_free_tag = 6'(head.tag);
+      next_free_tag   = 6'(head.tag);
     end
   endtask
 
@@ -750,7 +795,7 @@ module tb_staging;
     end
     if (eligible.size() == 0 || $urandom_range(99) < issue_skip_pct) return;
     begin
-      int s = eligible[$urandom_range(eligible.size() - 1)];
+      int s = eligible[$urandom_range(eligible.size()-1)];
       stream_c gen = streams[s];
       file_c file = gen.files[gen.file_index];
       beat_c beat = make_beat(s, file, gen.beat_index);
@@ -762,10 +807,10 @@ module tb_staging;
         gen.file_index++;
         gen.beat_index = 0;
       end
-      next_rsv_valid = 1'b1;
+      next_rsv_valid  = 1'b1;
       next_rsv_stream = 4'(s);
-      next_rsv_final = beat.final_beat;
-      next_rsv_empty = beat.final_beat && beat.nbytes == 0;
+      next_rsv_final  = beat.final_beat;
+      next_rsv_empty  = beat.final_beat && beat.nbytes == 0;
     end
   endtask
 
@@ -778,12 +823,18 @@ module tb_staging;
   // aborts: random, or directed at a chosen state of stream 0
   function automatic bit directed_abort();
     stream_c gen = streams[0];
-    chunk_c open = gen.open_chunk;
+    chunk_c  open = gen.open_chunk;
     if (gen.state != GEN_RUN || aborts_made >= abort_target) return 1'b0;
     case (test_name)
-      "staging_abort_slot": return open != null && open.blocks_written >= 2 && $urandom_range(7) == 0;
-      "staging_abort_fifo": return open != null && open.tag >= 0 && !open.granted &&
-          cycle > open.append_cycle + 40 && (at_grant_head(open) || $urandom_range(1999) == 0);
+      "staging_abort_slot":
+      return open != null && open.blocks_written >= 2 && $urandom_range(7) == 0;
+      "staging_abort_fifo":
+      return open != null && open.tag >= 0 && !open.granted &&
+          cycle > open.append_cycle + 40 && (at_grant_head(
+          open
+      ) || $urandom_range(
+          1999
+      ) == 0);
       "staging_abort_rewind": begin
         chunk_c closed = null;
         foreach (gen.chunks[i]) begin
@@ -805,7 +856,7 @@ module tb_staging;
 
   task automatic plan_abort();
     next_abort_valid = 1'b0;
-    next_abort_mask = '0;
+    next_abort_mask  = '0;
     if (directed_abort()) begin
       next_abort_mask[0] = 1'b1;
       // A slot freed now is granted in the abort's token cycle, the last
@@ -826,7 +877,7 @@ module tb_staging;
     if (abort_permyriad != 0 && !streams_finished() && $urandom_range(9999) < abort_permyriad) begin
       int s = $urandom_range(NS - 1);
       next_abort_mask[s] = 1'b1;
-      if ($urandom_range(3) == 0) next_abort_mask[$urandom_range(NS - 1)] = 1'b1;
+      if ($urandom_range(3) == 0) next_abort_mask[$urandom_range(NS-1)] = 1'b1;
       if (test_name == "staging_abort_reuse" && $urandom_range(2) == 0) begin
         double_abort_at = cycle + 2 + $urandom_range(6);
         double_abort_stream = s;
@@ -839,7 +890,8 @@ module tb_staging;
         if (streams[s].last_out == cycle && streams[s].last_eventful) next_abort_mask[s] = 1'b1;
       end
       foreach (schedule[i]) begin
-        if (schedule[i].out_cycle == cycle + 1 && eventful(schedule[i])) next_abort_mask[schedule[i].stream] = 1'b1;
+        if (schedule[i].out_cycle == cycle + 1 && eventful(schedule[i]))
+          next_abort_mask[schedule[i].stream] = 1'b1;
       end
     end
     if (double_abort_at == cycle + 1) begin
@@ -947,7 +999,7 @@ module tb_staging;
       // run until the bench has nothing left, then let the unit settle
       if (drain < 20 || bench_done()) drain--;
       if (drain == 0) begin
-        running = 1'b0;
+        running  = 1'b0;
         finished = 1'b1;
       end
     end
@@ -963,7 +1015,7 @@ module tb_staging;
       records[s].delete();
       gen.expected.delete();
       gen.chunks.delete();
-      gen.open_chunk = null;
+      gen.open_chunk   = null;
       gen.close_offset = 0;
       if (gen.beat_index != 0) begin
         gen.file_index++;
@@ -994,7 +1046,8 @@ module tb_staging;
   function automatic bit bench_done();
     if (schedule.size() != 0 || next_beat != null) return 1'b0;
     for (int s = 0; s < NS; s++) begin
-      if (streams[s].state != GEN_DONE || streams[s].expected.size() != 0 || records[s].size() != 0) return 1'b0;
+      if (streams[s].state != GEN_DONE || streams[s].expected.size() != 0 || records[s].size() != 0)
+        return 1'b0;
     end
     for (int q = 0; q < NQ; q++) if (slot_owner[q] != null) return 1'b0;
     return double_abort_at == 0;
@@ -1004,7 +1057,8 @@ module tb_staging;
   task automatic add_files(input int s, input int count, input int len_min, input int len_max,
                            input int chunk_min, input int chunk_max);
     for (int i = 0; i < count; i++) begin
-      streams[s].files.push_back(new_file($urandom_range(len_max, len_min), chunk_min, chunk_max, 20));
+      streams[s].files.push_back(new_file($urandom_range(len_max, len_min), chunk_min, chunk_max, 20
+                                 ));
     end
   endtask
 
@@ -1033,7 +1087,8 @@ module tb_staging;
       "staging_offsets": begin
         for (int s = 0; s < NS; s++) begin
           int sizes[$];
-          for (int i = 0; i < 12; i++) sizes.push_back(MATCH_MIN + 16 * $urandom_range(12) + (s + 3 * i) % 16);
+          for (int i = 0; i < 12; i++)
+          sizes.push_back(MATCH_MIN + 16 * $urandom_range(12) + (s + 3 * i) % 16);
           streams[s].files.push_back(fixed_file(sizes, 1'b0));
         end
       end
@@ -1062,7 +1117,8 @@ module tb_staging;
       // abort while the open chunk hashes in a slot
       "staging_abort_slot": begin
         abort_target = 6;
-        for (int f = 0; f < 10; f++) streams[0].files.push_back(new_file(20000, MATCH_MIN, 6000, 0));
+        for (int f = 0; f < 10; f++)
+        streams[0].files.push_back(new_file(20000, MATCH_MIN, 6000, 0));
         for (int s = 1; s < 4; s++) add_files(s, 2, 2000, 9000, MATCH_MIN, 5000);
       end
       // abort while the open chunk waits in the grant queue behind busy slots
@@ -1180,23 +1236,29 @@ module tb_staging;
 
     if (throughput_window != 0) begin
       measured_rate = real'(measured_blocks) / real'(throughput_window);
-      $display("builder throughput %.3f blocks per cycle over %0d cycles (%0d blocks)", measured_rate,
-               throughput_window, measured_blocks);
+      $display("builder throughput %.3f blocks per cycle over %0d cycles (%0d blocks)",
+               measured_rate, throughput_window, measured_blocks);
       if (measured_rate < 1.0 / 8.0) fail("builder below one block per 8 cycles");
     end
     if (test_name == "staging_abort_reuse" && (aborts_beat_dropped == 0 || aborts_beat_kept == 0)) begin
-      fail($sformatf("abort corners not reached: %0d with a node beat at the loop output, %0d one cycle after one",
-                     aborts_beat_dropped, aborts_beat_kept));
+      fail($sformatf(
+           "abort corners not reached: %0d with a node beat at the loop output, %0d one cycle after one",
+           aborts_beat_dropped,
+           aborts_beat_kept
+           ));
     end
     if (reset_at != 0 && resets_made == 0) fail("reset not reached");
-    if (abort_target != 0 && aborts_made < abort_target) fail($sformatf("only %0d of %0d aborts made", aborts_made, abort_target));
-    $display("%0d cycles, %0d files, %0d chunks, %0d blocks, %0d finals, %0d grants, %0d aborts, %0d drops, %0d kills",
-             cycle, files_done, chunks_made, blocks_checked, finals_checked, grants_checked, aborts_made,
-             drops_seen, kills_seen);
+    if (abort_target != 0 && aborts_made < abort_target)
+      fail($sformatf("only %0d of %0d aborts made", aborts_made, abort_target));
+    $display(
+        "%0d cycles, %0d files, %0d chunks, %0d blocks, %0d finals, %0d grants, %0d aborts, %0d drops, %0d kills",
+        cycle, files_done, chunks_made, blocks_checked, finals_checked, grants_checked,
+        aborts_made, drops_seen, kills_seen);
     $display("aborts with a node beat at the loop output %0d, one cycle after one %0d, resets %0d",
              aborts_beat_dropped, aborts_beat_kept, resets_made);
-    $display("%0d bytes staged, %.3f bytes per cycle, %0d room stalls, %0d tag stalls, %0d read collisions",
-             bytes_out, real'(bytes_out) / real'(cycle), room_stalls, tag_stalls, collisions);
+    $display(
+        "%0d bytes staged, %.3f bytes per cycle, %0d room stalls, %0d tag stalls, %0d read collisions",
+        bytes_out, real'(bytes_out) / real'(cycle), room_stalls, tag_stalls, collisions);
     $display("SD_TEST_RESULT: PASS %s", test_name);
     $finish;
   end
