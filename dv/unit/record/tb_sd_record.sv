@@ -158,6 +158,7 @@ module tb_sd_record;
   // output side
   int beat_index;
   bit fairness_on;
+  int fairness_from;
   int turns;
   int last_turn[NUM_STREAMS];
   int record_tag;
@@ -473,7 +474,7 @@ module tb_sd_record;
           && !(nodes[record_tag].closed && nodes[record_tag].digested && nodes[record_tag].resulted))
         fail($sformatf("chunk record of tag %0d before its result", record_tag));
       expected_record(record_tag);
-      if (fairness_on) check_turn(s);
+      if (fairness_on && records_received >= fairness_from) check_turn(s);
     end
     if (m_axis_tid !== nodes[record_tag].stream) fail("TID changed inside a record");
     if (m_axis_tlast !== (beat_index == 7))
@@ -710,7 +711,9 @@ module tb_sd_record;
     gaps = 0;
     turns = 0;
     foreach (last_turn[t]) last_turn[t] = -1;
-    fairness_on = 1'b1;
+    // the two records already in the output and prep were picked during the fill
+    fairness_on   = 1'b1;
+    fairness_from = records_received + 2;
     while (m_axis_tvalid !== 1'b1) tick(1);
     first_cycle = cycle;
     while (records_received < done_before + pending) begin
