@@ -1,0 +1,454 @@
+Index protocol models
+=====================
+
+The index engine keeps many lookups of one dedup index in flight. Equal digests
+merge into one entry, probes of one home bucket run in arrival order, a probe
+entry passes its write work to a write-back entry, and every entry posts its
+result to its own tag and to each tag merged into it. Mistakes in these rules
+show up as a lost result, a digest reported NEW twice or a broken bucket chain,
+usually only when two requests meet in one cycle. We therefore model-checked the
+protocol with two Murphi models in ``dv/murphi``. ``make model`` runs them with
+rumur (Debian package ``rumur``) outside CI, and fails when rumur is missing,
+when a property fails or when a run does not finish within five minutes.
+
+The message model checks the protocol between the entries, the AXI memory and
+software. The pipeline model checks the in-flight table cycle by cycle, with a
+compare of one or two cycles. The rules below are what both models implement.
+Where the interface specification and the microarchitecture plan leave a choice
+open, the decision is listed in its own section.
+
+Protocol
+--------
+
+An entry is live from the cycle it is allocated until it retires. Only live
+entries take part in the compare.
+
+.. list-table:: Entry states
+   :header-rows: 1
+
+   * - State
+     - Kind
+     - Meaning
+   * - waiting
+     - probe
+     - queued behind an older entry of the same home bucket
+   * - reading
+     - probe
+     - one bucket read outstanding with ARID equal to the entry
+   * - handing off
+     - probe
+     - outcome is an insert or a spill, waiting for a free write-back entry
+   * - inserting
+     - write-back
+     - insert burst outstanding
+   * - taking a bucket
+     - write-back
+     - spill waiting for the free list to hold a bucket
+   * - spilling
+     - write-back
+     - new-bucket burst outstanding
+   * - linking
+     - write-back
+     - link write to the old bucket outstanding
+   * - finished
+     - both
+     - result known, waiting for the poster
+   * - draining
+     - both
+     - retired, still posting its waiters
+
+A digest that reaches the index is compared with every live entry of both
+kinds. If an entry holds the same digest, the new tag joins that entry's waiter
+set and makes no memory access. Otherwise the digest takes a free probe entry.
+If a live entry of the same home bucket is marked as the tail of its bucket, the
+new entry becomes that entry's follower and waits, and it takes over the tail
+mark. If none is, the new entry reads the home bucket at once. Each live entry
+therefore has either a follower or the tail mark, never both.
+
+A reading probe compares the returned bucket. A hit finishes with DUPLICATE and
+the stored locator. A miss with an overflow address reads the next bucket. A
+miss at the end of the chain finishes with CHAIN_ERROR when the last bucket is
+full and the chain already has CHAIN_LIMIT buckets, and otherwise hands off. A
+read error finishes with READ_ERROR.
+
+The hand-off copies the digest, the bucket, the waiter set, the tail mark and
+the follower link into a free write-back entry, assigns LOCATOR_NEXT and frees
+the probe entry. An insert writes its burst and finishes on the B response. A
+spill pops a bucket, writes it, and on an OKAY response writes the link. The
+entry finishes on the link's response. Any write response other than OKAY
+finishes the entry with WRITE_ERROR and the assigned locator.
+
+The poster sends one result per cycle. When it is not draining an entry, it
+takes one finished entry, posts the primary's result and retires the entry in
+that cycle. Retiring takes the entry out of the compare and releases its
+follower, which then reads the home bucket. Because a write-back entry finishes
+only on its last response, the follower always reads the updated bucket. An
+entry with waiters then drains, posting one waiter per cycle (NEW becomes
+DUPLICATE, every other code and the locator are copied), and is freed after its
+last waiter. An entry without waiters is freed at once.
+
+Bypass rules
+~~~~~~~~~~~~
+
+A compare works on the table as registered at the start of its cycle, while
+entries retire, hand off and get allocated in the same cycle. The pipeline model
+found that these rules are needed. The first is stated in the plan, the others
+are not, and all of them belong in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Needed for
+     - Model constant
+   * - The compare ignores the entry that retires in its cycle. A digest equal to
+       it starts its own probe, and a digest of its bucket reads at once.
+     - both compare variants
+     - ``RETIRE_MASK``
+   * - A merge or a queue-behind that targets a probe entry handing off in the
+       same cycle is applied to the receiving write-back entry.
+     - both compare variants
+     - ``HANDOFF_REDIRECT``
+   * - The second compare stage also ignores the entry that retires in its cycle.
+     - two-cycle compare
+     - ``STAGE2_RETIRE_MASK``
+   * - A hand-off in the first-stage cycle moves the registered match bits (equal
+       and tail) from the probe entry to the write-back entry.
+     - two-cycle compare
+     - ``STAGE2_HANDOFF_FORWARD``
+   * - The probe entry allocated by the second stage in the first-stage cycle is
+       added to the registered match. An equal digest then matches the new entry,
+       and a digest of the same bucket takes the new entry as its only tail.
+     - two-cycle compare
+     - ``STAGE2_ALLOC_FORWARD``
+
+With a two-cycle compare, ``idx_dig_ready`` needs two free probe entries while
+the second stage holds a digest, so the second stage never stalls and its match
+is at most one cycle old. Holding ``idx_dig_ready`` low in every hand-off cycle
+would replace the hand-off rules at some cost in throughput. That variant is not
+modelled.
+
+Message model
+-------------
+
+``index_message.m`` has probe entries, write-back entries, an AXI memory and
+software as separate agents that exchange messages. Every step is one message:
+a digest arrives, a read or write request is issued, the memory returns a
+bucket, a read error, a write response (OKAY, or an error with the write applied
+in full, not at all, or for an insert with only its control word), a write-back
+entry takes a bucket from the free list, or software pushes one. Responses to
+different IDs return in any order. A response that its entry does not expect
+stops the check. Memory takes a read snapshot when it responds, and the models
+check that the engine never has a read and a write, or two writes, to one bucket
+in flight, so no ordering between the read and write channels is assumed.
+
+.. list-table:: Message model sizes
+   :header-rows: 1
+
+   * - Item
+     - ``message``
+     - ``message_cap2``
+   * - probe entries, write-back entries
+     - 2, 2
+     - 2, 2
+   * - digests (home bucket 0, home bucket 1)
+     - 3, 1
+     - 4, 1
+   * - digests arriving (any order, repeats allowed)
+     - 4
+     - 4
+   * - home buckets, spare buckets held by software
+     - 2, 2
+     - 2, 2
+   * - entries per bucket
+     - 1
+     - 2
+   * - CHAIN_LIMIT, free-list depth
+     - 2, 1
+     - 2, 1
+   * - injected errors per run
+     - at most 1
+     - at most 1
+
+With one entry per bucket, the first digest of bucket 0 inserts, the second
+spills and links, and the third finds a full chain and gets CHAIN_ERROR. The
+second size inserts into a bucket that is already partly full, but four
+arrivals cannot fill its chain.
+
+Pipeline model
+--------------
+
+``index_pipeline.m`` advances the whole table by one clock cycle per step. In a
+cycle the environment may present one digest (when ``idx_dig_ready`` is high),
+return one read or write response, and push one free bucket, and the poster
+picks any finished entry. Within the cycle the model applies, in this order, the
+poster (posting, retiring and follower release), the memory response, the
+hand-off of one probe entry to one write-back entry, one free-list pop and push,
+and the compare. Every step reads the table as it was at the start of the cycle.
+Arrivals can come in consecutive cycles and in the cycle an entry retires or
+hands off. ``COMPARE_STAGES`` selects a compare of one cycle, or of two cycles
+with a registered match (equal and tail bits per entry) between the stages.
+
+.. list-table:: Pipeline model sizes
+   :header-rows: 1
+
+   * - Item
+     - ``pipeline``
+     - ``pipeline_wb2``
+   * - probe entries, write-back entries
+     - 2, 1
+     - 2, 2
+   * - digests arriving
+     - 4
+     - 3
+   * - digests, buckets, entries per bucket, CHAIN_LIMIT
+     - as in the message model
+     - as in the message model
+   * - free-list depth, spare buckets, injected errors
+     - 1, 2, at most 1
+     - 1, 2, at most 1
+
+Each size runs with both compare variants. Write errors in this model apply the
+write in full or not at all.
+
+Properties
+----------
+
+Both models check the same properties. Table invariants hold in every state,
+assertions hold at the step where they are written, and the liveness property
+holds from every reachable state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - each distinct digest is reported NEW exactly once per index
+     - NEW twice for a digest fails at once. When no error was injected and all
+       digests are resolved, every digest that arrived and got no CHAIN_ERROR
+       was reported NEW.
+   * - waiters get the primary's result and locator
+     - every result goes to a tag of the same digest, waiters carry the
+       primary's code (NEW as DUPLICATE) and locator, and each tag gets exactly
+       one result
+   * - locators are never reused
+     - LOCATOR_NEXT is assigned to one digest only. NEW, DUPLICATE and
+       WRITE_ERROR carry a locator assigned to that digest.
+   * - probes of one bucket run in arrival order
+     - a home read is issued only when no older live entry of the bucket
+       exists and every younger one is waiting. No read and write, or two
+       writes, of one bucket are in flight together.
+   * - chains stay intact
+     - every committed digest is found in its chain with its locator, no digest
+       is stored twice, chains have at most CHAIN_LIMIT buckets, a link points
+       only to a bucket whose write returned OKAY, and the free list holds only
+       unused buckets
+   * - the limit is checked before a spill
+     - a bucket is popped only for a chain shorter than CHAIN_LIMIT, and
+       CHAIN_ERROR comes only from a probe entry, which never holds a locator or
+       a bucket
+   * - no false miss
+     - an insert or spill decision is made only when the digest is not in its
+       chain
+   * - table invariants
+     - a digest is primary of at most one live entry, every unresolved tag is
+       held in exactly one place (primary, one waiter set, or the compare
+       register), every waiting entry is the follower of exactly one live entry
+       of its bucket, each bucket has at most one active entry, and tags grow along
+       every hand-off chain, so no chain has a cycle
+   * - one result per cycle
+     - the pipeline model fails on a second result in one cycle
+   * - no deadlock
+     - from every reachable state, a state is reachable in which every accepted
+       digest has its result, given that memory responds and software pushes
+       its spare buckets
+
+Cover properties fail a run when a case is never reached: a probe queued behind
+its bucket, a merge, a write-back waiting for the free list, a read through an
+overflow link, a linked spill, a CHAIN_ERROR, a lost spare bucket, and a dead
+entry left by a failed insert (message model), and a draining entry, two
+finished entries waiting for the poster and a probe waiting for a write-back
+entry (pipeline model). A size that cannot reach a case has that cover removed
+by ``run.sh``.
+
+Counterexamples
+---------------
+
+Each case below was found by the pipeline model with one bypass rule left out.
+``make model`` still runs every such variant and expects its counterexample, so
+each rule is shown to be necessary. The cases read as directed tests for the
+index unit bench. Because the exact retire and hand-off cycles depend on the
+RTL, each test sweeps the arrival of the colliding digest over every cycle from
+two cycles before the event's trigger (the last R beat or the B response) to
+eight cycles after it, with a memory of fixed latency. Every test checks that
+each tag gets exactly one result and that the results agree with the reference
+model.
+
+Arrival in the retire cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Digest A of bucket 0 takes probe entry 0. Its read returns an error in the same
+cycle as a copy of A arrives and merges. Entry 0 is finished, and in the next
+cycle the poster retires it while digest B of bucket 0 arrives. Without
+``RETIRE_MASK`` the compare takes entry 0 as the tail and queues B behind it.
+Entry 0 had no follower at the start of the cycle, so it releases nobody, and B
+waits forever. In the same way, a copy of A that arrives in the retire cycle
+merges into an entry that is freed at the end of the cycle, and never gets its
+result. This is finding R8 of the design review, and the rule that fixes it is
+the plan's.
+
+Test: A inserts (NEW). Sweep B (same bucket) and, in a separate run, a copy of
+A around A's B response. B must get its own result after A's, and the copy must
+get DUPLICATE with A's locator.
+
+Arrival in the hand-off cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Digest A takes probe entry 0, and its read returns a miss with room in the
+bucket while a copy of A merges. In the next cycle entry 0 hands off to a
+write-back entry, and a second copy of A arrives. The compare matches probe
+entry 0 and sets its waiter bit, but the waiter set has already been copied, and
+entry 0 is freed. Without ``HANDOFF_REDIRECT`` the second copy is lost (or, if
+the stale bit survives, it gets the result of the next digest that uses entry
+0). A digest of the same bucket that arrives in that cycle loses its follower
+link in the same way and hangs.
+
+Test: A misses and inserts. Sweep a copy of A, and in a separate run digest B of
+the same bucket, around A's last R beat. The copy must get DUPLICATE with A's
+locator. B must read only after A's B response and see A's entry.
+
+Retire between the compare stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two-cycle compare. A copy of A is in the first stage in cycle N, while entry 0,
+holding A, finishes with a read error. The first stage matches entry 0, which is
+not retiring in cycle N. In cycle N+1 the poster retires entry 0, which has no
+waiters and is freed, while the second stage adds the copy to its waiter set.
+Without ``STAGE2_RETIRE_MASK`` the copy never gets a result. A digest of the
+same bucket would queue behind entry 0 and hang.
+
+Test: as for the retire cycle, with the sweep covering the second compare stage.
+
+Hand-off between the compare stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two-cycle compare. A is in probe entry 0 and misses with room in the bucket. In
+cycle N entry 0 hands off to a write-back entry while a copy of A is in the
+first stage and matches probe entry 0. In cycle N+1 the second stage merges into
+probe entry 0, which is free. Without ``STAGE2_HANDOFF_FORWARD`` the copy is
+lost.
+
+Test: as for the hand-off cycle, with the sweep covering both compare stages.
+
+Consecutive arrivals
+~~~~~~~~~~~~~~~~~~~~
+
+Two-cycle compare. A arrives in cycle N and a copy of A in cycle N+1. In cycle
+N+1 the second stage gives A probe entry 0 and issues its read, while the first
+stage of the copy sees a table without entry 0. In cycle N+2 the copy takes
+probe entry 1 and reads the bucket while A's probe is live. Without
+``STAGE2_ALLOC_FORWARD`` both probes miss and both insert, so A is reported NEW
+twice. With a digest of the same bucket instead of the copy, the second probe
+overtakes the first.
+
+Test: present A and a copy of A in consecutive cycles, then A and B of the same
+bucket in consecutive cycles, with A a miss. The copy must get DUPLICATE with
+A's locator, and only one insert may reach memory for A. B must read after A's
+B response.
+
+Decisions
+---------
+
+These points are not fixed by the specification or the plan. The models
+implement them as stated, and the specification should state the ones visible
+at the ports.
+
+* An entry retires in the cycle the poster posts its primary's result. Until
+  then it stays in the compare, so a digest that arrives while an entry waits
+  for the poster still merges into it.
+* The locator is assigned at the hand-off, after the chain-limit check, so
+  CHAIN_ERROR never uses one. Every insert attempt uses exactly one locator,
+  including one that ends in WRITE_ERROR.
+* When the write of a spilled bucket fails, the link is not written, the result
+  is WRITE_ERROR with its locator, and the bucket is not returned to the free
+  list. It may hold part of the entry and nothing links to it. When the link
+  write fails, the new bucket may or may not be linked.
+* Waiters of an entry that ends in WRITE_ERROR report WRITE_ERROR with the same
+  locator, so one locator can appear in several WRITE_ERROR records. The host
+  must store the chunk under it once.
+* A failed insert can leave the count raised and the digest unwritten. The slot
+  then holds an entry that matches nothing. The index stays consistent but
+  loses that slot.
+* ``idx_dig_ready`` is high only when a probe entry is free (two with a digest
+  in the second compare stage), even for a digest that will merge.
+* At most one hand-off, one free-list pop and one result per cycle. The poster
+  takes no new finished entry while it drains one.
+* The overflow address 0 means no overflow, but the register map accepts
+  FREE_PUSH of address 0. A spill into that bucket would write a link of 0 and
+  lose the entry while reporting NEW. FREE_PUSH_HI should refuse address 0
+  with PSLVERR. The models use bucket identities, not addresses, so they do not
+  cover this.
+
+What the models leave out
+-------------------------
+
+* Sizes. Two probe entries of 16, one or two write-back entries of 8, a free
+  list of one of 32, buckets of one or two entries instead of three, and at most
+  four digests in a run. A run with two write-back entries and four arrivals is
+  too slow for the five-minute limit.
+* AXI detail. A bucket read is one response rather than eight beats, and the
+  compare runs on that response. AR, AW and W handshakes are not modelled (a
+  request goes out in the cycle it is decided), nor is W after AW.
+* Errors. At most one injected error per run. The pipeline model applies a
+  failed write in full or not at all.
+* Configuration. The index starts empty, CHAIN_LIMIT never changes, so a chain
+  longer than the limit is never read. BUCKETS, INDEX_BASE and address
+  arithmetic are not modelled.
+* Counters, IRQ_STATUS, STATUS.IDLE, abort and reset, and back-pressure from the
+  record unit (results are always accepted).
+* Fairness. The liveness check shows that every digest can still get its result
+  from every state. It does not show that an unfair arbiter cannot starve an
+  entry.
+
+Runs
+----
+
+``bash dv/murphi/run.sh build/murphi`` (the ``make model`` target) generates
+every variant with rumur, compiles it with ``cc -O2 -mcx16`` and runs it with a
+limit of 300 seconds. The times below were measured on a shared machine with
+about one core free, so they are upper figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Compare
+     - States
+     - Time (s)
+   * - ``message``
+     - 
+     - 120,756
+     - 14
+   * - ``message_cap2``
+     - 
+     - 245,082
+     - 33
+   * - ``pipeline``
+     - one cycle
+     - 173,764
+     - 61
+   * - ``pipeline_two``
+     - two cycles
+     - 249,748
+     - 87
+   * - ``pipeline_wb2``
+     - one cycle
+     - 35,750
+     - 14
+   * - ``pipeline_two_wb2``
+     - two cycles
+     - 44,790
+     - 18
+
+The five counterexample runs take under a second each. The whole target,
+including generation and compilation, took about six and a half minutes.
