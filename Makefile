@@ -62,7 +62,7 @@ test-model: $(BUILD)/model/sd_model_selftest
 	dv/bin/run_test.sh model_selftest 120 $(BUILD)/model/sd_model_selftest
 
 -include $(wildcard dv/unit/*/unit.mk)
--include dv/tests/tests.mk
+-include $(wildcard dv/tests/*.mk)
 
 test-unit: $(UNIT_TESTS)
 

@@ -633,7 +633,7 @@ PSLVERR is returned, and the write has no effect, for:
 * a configuration write while not idle;
 * a value out of range (sizes outside 2048 to 65536, INDEX_BASE or a free
   bucket address with bits 6:0 set or above bit 47, BUCKETS above 32,
-  CHAIN_LIMIT of 0);
+  CHAIN_LIMIT of 0 or above 255, GEAR_INDEX above 255);
 * a FREE_PUSH_HI write while the free list holds 32 addresses;
 * a CTRL write that sets ENABLE while MIN_SIZE <= AVG_SIZE <= MAX_SIZE does not
   hold.

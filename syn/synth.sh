@@ -28,7 +28,7 @@ make -C "$FLOW_HOME" -f "$FLOW_HOME/Makefile" \
   SD_ROOT="$root" SD_FILE_LIST="$flist" SD_BUILD="$build" SD_BUILD_DEFINE="$define" \
   WORK_HOME="$out" NUM_CORES="$(nproc)" synth
 
-netlist=$(find "$out" -name 1_synth.v | head -n 1)
+netlist=$(find "$out" -name 1_2_yosys.v | head -n 1)
 [ -n "$netlist" ] || { echo "synth: no netlist produced"; exit 1; }
-SD_NETLIST=$netlist SD_OUT=$out SD_ROOT=$root openroad -exit -no_init "$root/syn/sta.tcl" | tee "$out/sta_$build.txt"
+SD_NETLIST=$netlist SD_OUT=$out SD_ROOT=$root sta -no_splash -exit "$root/syn/sta.tcl" | tee "$out/sta_$build.txt"
 grep -q "^worst slack" "$out/sta_$build.txt" || { echo "synth: timing report incomplete"; exit 1; }
