@@ -1018,8 +1018,12 @@ module tb_sd_index;
   // tests
   task automatic test_random();
     logic [255:0] sent[$];
+    int digests;
+    if (!$value$plusargs("digests=%d", digests)) digests = bucket_bits == 0 ? 200 : 3000;
+    void'($value$plusargs("bucket_bits=%d", bucket_bits));
+    void'($value$plusargs("chain_limit=%d", chain_limit));
     start_index(5);
-    for (int n = 0; n < 3000; n++) begin
+    for (int n = 0; n < digests; n++) begin
       if (sent.size() != 0 && chance(40)) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);
       else begin
         logic [255:0] d;
@@ -1338,6 +1342,11 @@ module tb_sd_index;
     watchdog = 400000;
     case (test_name)
       "index_random": test_random();
+      "index_one_bucket": begin
+        // BUCKETS of 0 puts every digest into one chain
+        bucket_bits = 0;
+        test_random();
+      end
       "index_merge": test_merge();
       "index_chain": test_chain();
       "index_free_empty": test_free_empty();
