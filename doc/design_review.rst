@@ -77,7 +77,7 @@ case, and says so where none does yet.
      - serious, hang or wrong locator
      - The compare ignores retiring entries, and followers are released by an
        explicit hand-off.
-     - TBD
+     - index unit bench tests index_collide (all nine collision kinds at retire, at hand-off and back to back) and index_merge; the Murphi pipeline model
    * - R9
      - The Gear table is undefined after reset, but TREADY rises at release, so
        a beat in the first cycle is chunked with garbage.
@@ -112,7 +112,7 @@ case, and says so where none does yet.
      - serious, missed target
      - 16 probe entries plus 8 write-back entries that keep the bucket locked
        and take part in merges.
-     - TBD
+     - index unit bench test index_inflight (reads in flight at 300 cycles with chains and misses); see the known issues for all-miss traffic
    * - S1
      - The chunking rules are taken from the plan, and the reference model is
        written from the same rules. If the deployed software chunker uses
