@@ -3,7 +3,6 @@
 class sd_apb_driver;
   sd_vif_t vif;
   bit      busy;
-  int      accesses;
 
   function new(sd_vif_t vif);
     this.vif = vif;
@@ -50,7 +49,6 @@ class sd_apb_driver;
     @(posedge vif.clk);
     #1;
     idle();
-    accesses++;
     busy = 0;
   endtask
 

@@ -49,7 +49,6 @@ class sd_axi_memory extends sd_mem_view;
   longint             read_errors;
   longint             write_errors;
   int                 max_reads_outstanding;
-  int                 ids_outstanding_max;
 
   function new(sd_vif_t vif);
     this.vif = vif;

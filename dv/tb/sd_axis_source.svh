@@ -37,7 +37,6 @@ class sd_instance;
   byte unsigned data[];
   bit           last = 1;
   sd_seg_policy policy;
-  int           tag;
 endclass
 
 class sd_axis_source;
@@ -58,7 +57,6 @@ class sd_axis_source;
   // the beat at the port
   bit            presenting;
   int            present_stream;
-  bit      [7:0] present_keep;
   bit      [63:0] present_data;
   bit            present_last;
   int            present_bytes;
@@ -73,7 +71,6 @@ class sd_axis_source;
   longint        beats_accepted;
   longint        beats_dropped;
   longint        beats_dropped_at_abort;
-  longint        bytes_dropped;
   longint        last_accept_cycle;
 
   function new(sd_vif_t vif, sd_scoreboard sb);
@@ -135,7 +132,6 @@ class sd_axis_source;
     sd_seg_policy p = item.policy;
     int left = item.data.size() - cursor[s];
     int take;
-    int lanes[8];
     bit [7:0] keep = 0;
 
     if (left == 0) take = 0;
@@ -185,7 +181,6 @@ class sd_axis_source;
 
     presenting = 1;
     present_stream = s;
-    present_keep = keep;
     present_bytes = take;
     if (present_ends_item) begin
       void'(pending[s].pop_front());
@@ -231,7 +226,6 @@ class sd_axis_source;
     if (!enabled) fail($sformatf("beat of stream %0d accepted while CTRL.ENABLE is clear", s));
     if (drop[s]) begin
       beats_dropped++;
-      bytes_dropped += present_bytes;
       if (cycle == abort_cycle[s]) beats_dropped_at_abort++;
       note($sformatf("beat of stream %0d with %0d bytes, TLAST %0d, accepted in the drop state at cycle %0d (ABORT write at %0d)",
                      s, present_bytes, present_last, cycle, abort_cycle[s]));

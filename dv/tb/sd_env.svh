@@ -16,8 +16,7 @@ class sd_cfg;
 
   function void randomize_index();
     bucket_bits = $urandom_range(12, 4);
-    index_base = {8'($urandom_range(255, 1)), 40'({$urandom, $urandom})} & ~48'h7F;
-    if (index_base > 48'hF000_0000_0000) index_base = index_base & 48'h7FFF_FFFF_FF80;
+    index_base = {4'($urandom_range(14, 1)), 44'({$urandom, $urandom})} & ~48'h7F;
     locator_next = {$urandom, $urandom} >> 2;
   endfunction
 
@@ -90,6 +89,8 @@ class sd_env;
     mem.read_bursts = 0;
     mem.write_bursts = 0;
     mem.link_writes = 0;
+    mem.read_errors = 0;
+    mem.write_errors = 0;
     free_pushes = 0;
   endtask
 
@@ -178,7 +179,6 @@ class sd_env;
     sd_model_config(cfg.min_size, cfg.avg_size, cfg.max_size, cfg.mask_strict, cfg.mask_loose);
     if (gear_build) load_gear_table();
     else apb.write_refused(SD_REG_GEAR_INDEX, 0);
-    sb.min_size = cfg.min_size;
 
     setup_index();
     apb.write_ok(SD_REG_IRQ_ENABLE, 32'h7);
@@ -202,7 +202,6 @@ class sd_env;
     apb.write64(SD_REG_MASK_STRICT_LO, mask_strict);
     apb.write64(SD_REG_MASK_LOOSE_LO, mask_loose);
     sd_model_config(min_size, avg_size, max_size, mask_strict, mask_loose);
-    sb.min_size = min_size;
     apb.write_ok(SD_REG_CTRL, 32'h1);
     note(cfg.describe());
   endtask
@@ -372,9 +371,9 @@ class sd_env;
     check_counters();
     sb.index_final_checks();
     audit_index();
-    note($sformatf("records: %0d chunks (%0d new, %0d dup, %0d errors), %0d END, %0d ABORT, %0d cycles",
+    note($sformatf("records: %0d chunks (%0d new, %0d dup, %0d errors), %0d END, %0d ABORT, %0d cycles, up to %0d bucket reads in flight",
                    sb.chunk_records, sb.new_records, sb.duplicate_records, sb.error_records,
-                   sb.end_records, sb.abort_records, vif.cycle));
+                   sb.end_records, sb.abort_records, vif.cycle, mem.max_reads_outstanding));
     note($sformatf("reasons: match %0d max %0d end %0d, cut lanes %0d %0d %0d %0d %0d %0d %0d %0d",
                    sb.reason_count[1], sb.reason_count[2], sb.reason_count[3], sb.cut_lane[0],
                    sb.cut_lane[1], sb.cut_lane[2], sb.cut_lane[3], sb.cut_lane[4], sb.cut_lane[5],

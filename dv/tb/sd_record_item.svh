@@ -10,7 +10,6 @@ class sd_record;
   longint unsigned offset;
   longint unsigned locator;
   bit      [255:0] digest;
-  longint          cycle;
 
   function string describe();
     string kind_name;

@@ -46,7 +46,7 @@ class sd_record_sink;
       if (problem != "") fail($sformatf("stream %0d record: %s", tid, problem));
       if (r.stream != tid)
         fail($sformatf("record of stream %0d sent with TID %0d", r.stream, tid));
-      sb.check(r, cycle);
+      sb.check(r);
     end
   endfunction
 

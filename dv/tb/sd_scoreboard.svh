@@ -14,7 +14,6 @@ endclass
 
 class sd_scoreboard;
   bit              exact_index;
-  int              min_size;
 
   // expected records per stream, drained from the model as bytes go in
   sd_record        expected       [SD_NUM_STREAMS][$];
@@ -54,7 +53,6 @@ class sd_scoreboard;
   longint          chain_error_records;
   longint          end_records;
   longint          abort_records;
-  longint          last_record_cycle;
 
   // what the run exercised
   int              cut_lane       [8];
@@ -201,12 +199,10 @@ class sd_scoreboard;
 
   // Output side
 
-  function void check(sd_record r, longint cycle);
+  function void check(sd_record r);
     int s = r.stream;
     sd_record e;
     string where;
-    r.cycle = cycle;
-    last_record_cycle = cycle;
     where = $sformatf("stream %0d: got %s", s, r.describe());
     if (keep_log) received[s].push_back(r);
 

@@ -473,6 +473,7 @@ package sd_top_tests_pkg;
       random_backpressure();
       env.mem.read_error_permille = 40;
       env.mem.write_error_permille = 40;
+      env.mem.error_drops_write = $test$plusargs("drop_failed_writes");
       env.source.max_burst = 8;
       bring_up(c);
       multi_traffic(scaled(320 * 1024), 2);
