@@ -143,6 +143,10 @@ module sd_top (
   wire                            lp_out_end;
   wire [            SD_LEN_W-1:0] lp_out_end_len;
   wire                            lp_idle;
+  // The per-stream busy vector only feeds the loop's bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) wire [SD_NUM_STREAMS-1:0] lp_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // staging and dispatch
   wire [      SD_NUM_STREAMS-1:0] stg_room;
@@ -418,7 +422,7 @@ module sd_top (
       .lp_out_end       (lp_out_end),
       .lp_out_end_len   (lp_out_end_len),
       .lp_idle          (lp_idle),
-      .lp_busy          ()
+      .lp_busy          (lp_busy)
   );
 
   // staging rings, tags, grants and block builder
