@@ -139,7 +139,10 @@ module sd_dispatch (
   reg [NTAG-1:0] tag_dropped_q;
   reg [NTAG-1:0] tag_free_pend_q;
 
-  // grant queue
+  // grant queue, its head entry in flops
+  reg grant_head_q;
+  reg [SD_TAG_W-1:0] grant_tag_q;
+  reg [SD_STREAM_W-1:0] grant_stream_q;
   reg [SD_TAG_W-1:0] grant_fifo_q[0:NTAG-1];
   reg [SD_TAG_W-1:0] grant_rd_q;
   reg [SD_TAG_W-1:0] grant_wr_q;
@@ -181,9 +184,9 @@ module sd_dispatch (
   wire [SD_LEN_W-1:0] old_close_len = cut_close ? stg_s1_cut_len : stg_s1_end_len;
 
   // head of the grant queue
-  wire grant_any = grant_count_q != {COUNT_W{1'b0}};
-  wire [SD_TAG_W-1:0] grant_tag = grant_fifo_q[grant_rd_q];
-  wire [SD_STREAM_W-1:0] grant_stream = tag_stream_q[grant_tag];
+  wire grant_any = grant_head_q;
+  wire [SD_TAG_W-1:0] grant_tag = grant_tag_q;
+  wire [SD_STREAM_W-1:0] grant_stream = grant_stream_q;
   wire grant_is_open = open_valid_q[grant_stream] && open_tag_q[grant_stream] == grant_tag;
   wire grant_drop = tag_dropped_q[grant_tag] || (tok_hit[grant_stream] && grant_is_open) ||
       (drop_pend_q[grant_stream] && open_tag_q[grant_stream] == grant_tag);
@@ -262,6 +265,7 @@ module sd_dispatch (
   wire [COUNT_W-1:0] iss_need = !iss_keep ? {COUNT_W{1'b0}} : iss_rsv_final ? COUNT_TWO : COUNT_ONE;
   wire [COUNT_W-1:0] beat_need = !beat ? {COUNT_W{1'b0}} : stg_s1_final ? COUNT_TWO : COUNT_ONE;
   reg [COUNT_W-1:0] tok_return;
+  reg [COUNT_W-1:0] tok_return_q;
   always @* begin
     tok_return = {COUNT_W{1'b0}};
     for (s = 0; s < NSTREAM; s = s + 1) begin
@@ -270,7 +274,8 @@ module sd_dispatch (
       end
     end
   end
-  wire [COUNT_W-1:0] held_total_d = held_total_q + iss_need - beat_need - tok_return;
+  // An abort's reservations come back a cycle late, which only holds tags longer.
+  wire [COUNT_W-1:0] held_total_d = held_total_q + iss_need - beat_need - tok_return_q;
   wire [COUNT_W-1:0] pool_count_d = pool_count + {{(COUNT_W - 1) {1'b0}}, pool_put0} +
       {{(COUNT_W - 1) {1'b0}}, pool_put1} - {{(COUNT_W - 2) {1'b0}}, pool_take};
 
@@ -432,27 +437,49 @@ module sd_dispatch (
   end
 
   // grant queue
+  wire grant_pop = grant_go || grant_skip;
+  wire grant_load = !grant_head_q || grant_pop;
+  wire grant_stored = grant_count_q != {COUNT_W{1'b0}};
+  wire grant_push = chunk_new && !(grant_load && !grant_stored);
+  wire [SD_TAG_W-1:0] grant_next_tag = grant_fifo_q[grant_rd_q];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      grant_head_q <= 1'b0;
+      grant_tag_q <= {SD_TAG_W{1'b0}};
+      grant_stream_q <= {SD_STREAM_W{1'b0}};
       grant_rd_q <= {SD_TAG_W{1'b0}};
       grant_wr_q <= {SD_TAG_W{1'b0}};
       grant_count_q <= {COUNT_W{1'b0}};
       held_total_q <= {COUNT_W{1'b0}};
+      tok_return_q <= {COUNT_W{1'b0}};
     end else begin
-      if (chunk_new) begin
+      if (grant_load) begin
+        if (grant_stored) begin
+          grant_head_q <= 1'b1;
+          grant_tag_q <= grant_next_tag;
+          grant_stream_q <= tag_stream_q[grant_next_tag];
+        end else begin
+          grant_head_q <= chunk_new;
+          grant_tag_q <= tag_a;
+          grant_stream_q <= bs;
+        end
+      end
+      if (grant_push) begin
         grant_wr_q <= grant_wr_q + TAG_ONE;
       end
-      if (grant_go || grant_skip) begin
+      if (grant_load && grant_stored) begin
         grant_rd_q <= grant_rd_q + TAG_ONE;
       end
-      grant_count_q <= grant_count_q + (chunk_new ? COUNT_ONE : {COUNT_W{1'b0}}) -
-          ((grant_go || grant_skip) ? COUNT_ONE : {COUNT_W{1'b0}});
+      grant_count_q <= grant_count_q + (grant_push ? COUNT_ONE : {COUNT_W{1'b0}}) -
+          ((grant_load && grant_stored) ? COUNT_ONE : {COUNT_W{1'b0}});
       held_total_q <= held_total_d;
+      tok_return_q <= tok_return;
     end
   end
 
   always @(posedge clk) begin
-    if (chunk_new) begin
+    if (grant_push) begin
       grant_fifo_q[grant_wr_q] <= tag_a;
     end
   end
@@ -568,7 +595,7 @@ module sd_dispatch (
       .sha_slot_done       (sha_slot_done)
   );
 
-  assign dsp_idle = !stg_tok_valid && grant_count_q == {COUNT_W{1'b0}} &&
+  assign dsp_idle = !stg_tok_valid && !grant_head_q && tok_return_q == {COUNT_W{1'b0}} &&
       drop_pend_q == {NSTREAM{1'b0}} && !(|mark_pending) && held_total_q == {COUNT_W{1'b0}} &&
       pool_count == NTAG[COUNT_W-1:0] && bld_idle;
 

@@ -249,6 +249,8 @@ module tb_staging;
   int abort_target;  // directed aborts to make
   int throughput_start;  // cycle the SHA model starts in the throughput test
   int throughput_window;
+  longint rate_from;  // window of the byte rate measurement
+  longint rate_to;
   longint reset_at;  // cycle of a reset in traffic
   int reset_left;
 
@@ -304,6 +306,7 @@ module tb_staging;
   int tag_stalls;
   int collisions;
   longint bytes_out;
+  longint rate_bytes;
   int measured_blocks;
   real measured_rate;
 
@@ -741,6 +744,10 @@ module tb_staging;
         next_blk_start[q] = 1'b1;
         sha_full[q] = 1'b0;
         sha_busy_until[q] = cycle + 1 + sha_round + $urandom_range(sha_round_jitter);
+        if (cycle + 1 >= rate_from && cycle + 1 < rate_to) begin
+          int left = chunk.len - BLOCK_BYTES * chunk.blocks_started;
+          rate_bytes += left < 0 ? 0 : left > BLOCK_BYTES ? BLOCK_BYTES : left;
+        end
         chunk.blocks_started++;
         if (sha_full_last[q]) begin
           chunk.final_started = 1'b1;
@@ -816,7 +823,7 @@ module tb_staging;
 
   // the chunk waits at the head of the grant queue for a slot
   function automatic bit at_grant_head(input chunk_c chunk);
-    return u_dut.u_dispatch.grant_count_q != 0 && int'(u_dut.u_dispatch.grant_tag) == chunk.tag &&
+    return u_dut.u_dispatch.grant_any && int'(u_dut.u_dispatch.grant_tag) == chunk.tag &&
         !u_dut.u_dispatch.grant_go;
   endfunction
 
@@ -1075,6 +1082,8 @@ module tb_staging;
     throughput_start = 0;
     throughput_window = 0;
     reset_at = 0;
+    rate_from = 0;
+    rate_to = 0;
     case (test_name)
       // one stream, chunks longer than the ring, so cuts meet a full ring
       "staging_ring_full": begin
@@ -1163,6 +1172,14 @@ module tb_staging;
           add_files(s, 2, 2000, 9000, MATCH_MIN, 5000);
         end
       end
+      // sixteen streams, 8 KiB chunks, every block started on its budget
+      "staging_rate": begin
+        sha_start_delay = 0;
+        sha_digest_delay = 1;
+        rate_from = 20000;
+        rate_to = 80000;
+        for (int s = 0; s < NS; s++) add_files(s, 1, 60000, 60000, 4096, 12288);
+      end
       // everything at once
       default: begin
         abort_permyriad = 4;
@@ -1248,6 +1265,12 @@ module tb_staging;
            ));
     end
     if (reset_at != 0 && resets_made == 0) fail("reset not reached");
+    if (rate_to != 0) begin
+      real rate;
+      rate = real'(rate_bytes) / real'(rate_to - rate_from);
+      $display("hashed %.3f message bytes per cycle from cycle %0d to %0d", rate, rate_from, rate_to);
+      if (rate < 7.5) fail("sixteen streams below 7.5 bytes per cycle");
+    end
     if (abort_target != 0 && aborts_made < abort_target)
       fail($sformatf("only %0d of %0d aborts made", aborts_made, abort_target));
     $display(
