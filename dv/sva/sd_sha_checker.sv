@@ -16,11 +16,11 @@ module sd_sha_checker (
     sha_dig_tag,
     sha_dig_data,
     idx_dig_ready,
-    sha_idle
+    sha_idle,
+    sha_engine_dig_valid,
+    sha_engine_dig_take
 );
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Block to block in one slot: 64 rounds at two cycles each plus one
   // feed-forward turn. A buffer filled at least three cycles earlier must
@@ -47,6 +47,8 @@ module sd_sha_checker (
   input logic [SD_DIGEST_W-1:0] sha_dig_data;
   input logic idx_dig_ready;
   input logic sha_idle;
+  input logic [SD_NUM_ENGINES-1:0] sha_engine_dig_valid;
+  input logic [SD_NUM_ENGINES-1:0] sha_engine_dig_take;
 
   // shadow of every slot and tag
   logic [SD_NUM_SLOTS-1:0] open_q;
@@ -60,6 +62,7 @@ module sd_sha_checker (
   logic [SD_NUM_TAGS-1:0] pending_q;
   logic [SD_SLOT_W-1:0] tag_slot_q[SD_NUM_TAGS];
   logic [SD_NUM_SLOTS-1:0] expected_done_q;
+  logic [SD_ENGINE_W:0] passed_over_q[SD_NUM_ENGINES];
   logic out_of_reset_q;
 
   string test_name;
@@ -69,6 +72,7 @@ module sd_sha_checker (
   logic [SD_SLOT_W-1:0] handshake_slot;
   logic [SD_NUM_SLOTS-1:0] late;
   logic [SD_NUM_SLOTS-1:0] early;
+  logic [SD_NUM_ENGINES-1:0] unfair;
 
   assign write = dsp_blk_valid && !dsp_slot_kill[dsp_blk_slot];
   assign handshake = sha_dig_valid && idx_dig_ready;
@@ -80,6 +84,9 @@ module sd_sha_checker (
           (since_start_q[slot] >= AGE_W'(BLOCK_CYCLES)) &&
           (full_age_q[slot] >= AGE_W'(START_LATENCY));
       early[slot] = sha_blk_start[slot] && (since_start_q[slot] < AGE_W'(BLOCK_CYCLES));
+    end
+    for (int engine = 0; engine < SD_NUM_ENGINES; engine++) begin
+      unfair[engine] = passed_over_q[engine] >= (SD_ENGINE_W + 1)'(SD_NUM_ENGINES);
     end
   end
 
@@ -101,7 +108,19 @@ module sd_sha_checker (
       for (int tag = 0; tag < SD_NUM_TAGS; tag++) begin
         tag_slot_q[tag] <= '0;
       end
+      for (int engine = 0; engine < SD_NUM_ENGINES; engine++) begin
+        passed_over_q[engine] <= '0;
+      end
     end else begin
+      // digests taken from other engines while this one waits
+      for (int engine = 0; engine < SD_NUM_ENGINES; engine++) begin
+        if (!sha_engine_dig_valid[engine] || sha_engine_dig_take[engine]) begin
+          passed_over_q[engine] <= '0;
+        end else if (sha_engine_dig_take != '0) begin
+          passed_over_q[engine] <= passed_over_q[engine] + 1'b1;
+        end
+      end
+
       out_of_reset_q  <= 1'b1;
       expected_done_q <= handshake ? (SD_NUM_SLOTS'(1) << handshake_slot) : '0;
 
@@ -231,6 +250,11 @@ module sd_sha_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       out_of_reset_q |-> sha_idle == (open_q == '0))
   else fail("sha_idle does not match the slots");
+
+  a_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unfair == '0)
+  else fail("engine digest passed over by a full round of other engines");
 
   // nothing valid in reset
   a_reset_quiet :

@@ -22,10 +22,7 @@ module sd_sha_bank (
     idx_dig_ready,
     sha_idle
 );
-  // The shared include also holds constants of the other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENGINE_SLOTS = SD_NUM_SLOTS / SD_NUM_ENGINES;
 

@@ -23,10 +23,7 @@ module sd_sha_engine (
     sha_engine_dig_release,
     sha_engine_idle
 );
-  // The shared include also holds constants of the other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SLOTS = 2;
   localparam integer WORD_W = 32;
@@ -316,19 +313,6 @@ module sd_sha_engine (
   wire [WORD_W-1:0] sha_new_hkw_s2 = sha_hkw_pair_s2[WORD_W-1:0] + sha_hkw_pair_s2[PAIR_W-1:WORD_W];
   wire [WORD_W-1:0] sha_new_w_s2 = sha_w_pair_s2[WORD_W-1:0] + sha_w_pair_s2[PAIR_W-1:WORD_W];
 
-  // feed-forward, or the plain chaining value when a block loads from idle
-  wire [SD_DIGEST_W-1:0] sha_hash_s2 = sha_slot_hash[sha_slot_s2];
-  wire [SD_DIGEST_W-1:0] sha_work_s2 = sha_slot_work[sha_slot_s2];
-  wire [SD_DIGEST_W-1:0] sha_feed_s2 = sha_finish_s2 ? sha_work_s2 : {SD_DIGEST_W{1'b0}};
-  wire [SD_DIGEST_W-1:0] sha_feed_sum_s2;
-
-  genvar word;
-  generate
-    for (word = 0; word < SD_DIGEST_W / WORD_W; word = word + 1) begin : g_feed
-      assign sha_feed_sum_s2[word*WORD_W+:WORD_W] = sha_hash_s2[word*WORD_W+:WORD_W] +
-          sha_feed_s2[word*WORD_W+:WORD_W];
-    end
-  endgenerate
 
   // digest offer, alternating when both slots hold one
   wire sha_dig_both = (sha_slot_is_digest == {SLOTS{1'b1}});
@@ -347,6 +331,7 @@ module sd_sha_engine (
   end
 
   // digest bytes in output order
+  genvar word;
   generate
     for (word = 0; word < SD_DIGEST_W / WORD_W; word = word + 1) begin : g_digest
       assign sha_engine_dig_data[word*WORD_W+:WORD_W] = {
@@ -384,7 +369,6 @@ module sd_sha_engine (
           .sha_new_e        (sha_new_e_s2),
           .sha_new_hkw      (sha_new_hkw_s2),
           .sha_new_w        (sha_new_w_s2),
-          .sha_feed_sum     (sha_feed_sum_s2),
           .sha_dig_take     (sha_slot_dig_take[slot]),
           .sha_dig_release  (sha_engine_dig_release[slot]),
           .sha_buf_empty    (sha_buf_empty[slot]),

@@ -16,7 +16,6 @@ module sd_sha_slot (
     sha_new_e,
     sha_new_hkw,
     sha_new_w,
-    sha_feed_sum,
     sha_dig_take,
     sha_dig_release,
     sha_buf_empty,
@@ -36,10 +35,7 @@ module sd_sha_slot (
     sha_window,
     sha_hkw
 );
-  // The shared include also holds constants of the other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WORD_W = 32;
   localparam integer BLOCK_WORDS = 16;
@@ -84,7 +80,6 @@ module sd_sha_slot (
   input wire [WORD_W-1:0] sha_new_e;
   input wire [WORD_W-1:0] sha_new_hkw;
   input wire [WORD_W-1:0] sha_new_w;
-  input wire [SD_DIGEST_W-1:0] sha_feed_sum;
 
   input wire sha_dig_take;
   input wire sha_dig_release;
@@ -124,6 +119,7 @@ module sd_sha_slot (
   reg [WORD_W-1:0] sha_hkw_q;
 
   wire [SD_BLOCK_W-1:0] sha_block_words;
+  wire [SD_DIGEST_W-1:0] sha_feed_sum;
   wire [SD_DIGEST_W-1:0] sha_work_round;
 
   // A kill also cancels a write or a stage 2 update of the same cycle.
@@ -141,6 +137,16 @@ module sd_sha_slot (
         dsp_blk_data[WORD_W*word+16+:8],
         dsp_blk_data[WORD_W*word+24+:8]
       };
+    end
+  endgenerate
+
+  // Every slot has its own feed-forward adders, fed straight from its
+  // registers. A shared pair would need the stage 2 slot select, with its
+  // fanout of 512, in front of the 32-bit adds.
+  generate
+    for (word = 0; word < SD_DIGEST_W / WORD_W; word = word + 1) begin : g_feed
+      assign sha_feed_sum[WORD_W*word+:WORD_W] = sha_hash_q[WORD_W*word+:WORD_W] +
+          sha_work_q[WORD_W*word+:WORD_W];
     end
   endgenerate
 
@@ -232,12 +238,13 @@ module sd_sha_slot (
 
     if (sha_write && dsp_blk_first) begin
       sha_hash_q <= SHA_IV;
-    end else if (sha_update_valid && (sha_update_finish || sha_update_load)) begin
+    end else if (sha_update_valid && sha_update_finish) begin
       sha_hash_q <= sha_feed_sum;
     end
 
+    // a block loaded from idle starts from the chaining value as it is
     if (sha_update_valid && sha_update_load) begin
-      sha_work_q <= sha_feed_sum;
+      sha_work_q <= sha_update_finish ? sha_feed_sum : sha_hash_q;
       sha_window_q <= sha_block_q;
       sha_hkw_q <= sha_new_hkw;
     end else if (sha_update_valid && sha_update_round) begin

@@ -1,18 +1,11 @@
-// Unit testbench of sd_sha_bank, digests checked against libcrypto
+// Unit testbench of sd_sha_bank, digests checked against the reference model
 module tb_sha_bank;
-  /* verilator lint_off UNUSEDPARAM */
   `include "sd_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
-  import "DPI-C" function void sd_tb_sha256(
-    input byte unsigned message[],
-    input int length,
-    output byte unsigned digest[]
-  );
+  `include "sd_model_dpi.svh"
 
   localparam string TEST_NAME = "unit_sha";
   localparam int BLOCK_BYTES = 64;
-  localparam int DIGEST_BYTES = 32;
   localparam int BLOCK_CYCLES = 130;
   localparam int ENGINE_SLOTS = SD_NUM_SLOTS / SD_NUM_ENGINES;
   // A buffered block is written at least this long before the previous block
@@ -85,8 +78,6 @@ module tb_sha_bank;
   longint max_cycles;
   longint last_progress;
   bit passed;
-  byte unsigned message[SD_SIZE_CEIL];
-  byte unsigned digest[DIGEST_BYTES];
   bit failed;
 
   // knobs of the running phase
@@ -117,6 +108,7 @@ module tb_sha_bank;
   bit [BLOCK_BYTES-1:0] residues_seen;
   int unsigned length_zero_seen;
   int unsigned longest_chunk_blocks;
+  longint digest_latency_min;
   longint digest_latency_max;
 
   task automatic fail(input string reason);
@@ -128,17 +120,29 @@ module tb_sha_bank;
   // Standard SHA-256 padding, independent of the design.
   function automatic sha_chunk make_chunk(input int unsigned length);
     sha_chunk chunk = new();
+    byte unsigned message[] = new[length];
     byte unsigned padded[];
+    longint unsigned digest_word[4];
+    longint unsigned packed_bytes;
     int unsigned padded_length = ((length + 9 + BLOCK_BYTES - 1) / BLOCK_BYTES) * BLOCK_BYTES;
     longint unsigned bit_length = 64'(length) * 8;
     logic [SD_BLOCK_W-1:0] block;
 
-    for (int i = 0; i < int'(length); i++) message[i] = 8'($urandom);
-    sd_tb_sha256(message, int'(length), digest);
+    foreach (message[i]) message[i] = 8'($urandom);
+
+    // reference digest, fed 8 bytes at a time
+    sd_model_sha256_begin();
+    for (int i = 0; i < int'(length); i += 8) begin
+      packed_bytes = 0;
+      for (int k = 0; k < 8 && i + k < int'(length); k++) packed_bytes[8*k+:8] = message[i+k];
+      sd_model_sha256_update(packed_bytes, (int'(length) - i < 8) ? int'(length) - i : 8);
+    end
+    sd_model_sha256_final(digest_word[0], digest_word[1], digest_word[2], digest_word[3]);
+    chunk.digest = {digest_word[3], digest_word[2], digest_word[1], digest_word[0]};
 
     padded = new[padded_length];
     foreach (padded[i]) padded[i] = 8'h00;
-    for (int i = 0; i < int'(length); i++) padded[i] = message[i];
+    foreach (message[i]) padded[i] = message[i];
     padded[length] = 8'h80;
     for (int i = 0; i < 8; i++) padded[padded_length-1-i] = 8'(bit_length >> (8 * i));
 
@@ -146,7 +150,6 @@ module tb_sha_bank;
       for (int k = 0; k < BLOCK_BYTES; k++) block[8*k+:8] = padded[b*BLOCK_BYTES+k];
       chunk.blocks.push_back(block);
     end
-    for (int k = 0; k < DIGEST_BYTES; k++) chunk.digest[8*k+:8] = digest[k];
     chunk.length = length;
     return chunk;
   endfunction
@@ -220,6 +223,7 @@ module tb_sha_bank;
         fail($sformatf("digest of tag %0d (length %0d) is %h, expected %h", sha_dig_tag, chunk.length,
                        sha_dig_data, chunk.digest));
       end
+      if (cycle - chunk.final_start < digest_latency_min) digest_latency_min = cycle - chunk.final_start;
       if (cycle - chunk.final_start > digest_latency_max) digest_latency_max = cycle - chunk.final_start;
       tag_chunk[sha_dig_tag] = null;
       done_due = 1'b1;
@@ -265,10 +269,7 @@ module tb_sha_bank;
     end
     if (slots.size() != 0 && tags.size() != 0) begin
       int unsigned slot = slots[$urandom_range(slots.size() - 1)];
-      int unsigned length = pick_length();
-      sha_chunk chunk;
-      if (length > SD_SIZE_CEIL) fail("chunk longer than the message buffer");
-      chunk = make_chunk(length);
+      sha_chunk chunk = make_chunk(pick_length());
       chunk.slot = slot;
       chunk.tag = tags[$urandom_range(tags.size() - 1)];
       slot_chunk[slot] = chunk;
@@ -382,7 +383,7 @@ module tb_sha_bank;
     while (chunks_left != 0 || bench_busy()) tick();
     repeat (2) tick();
     if (!sha_idle) fail($sformatf("bank not idle after phase %s", name));
-    $display("phase %-12s %5d chunks %6d blocks %8d cycles %.3f blocks per 130 cycles", name, chunks,
+    $display("phase %s: %0d chunks, %0d blocks, %0d cycles, %.2f blocks per 130 cycles", name, chunks,
              blocks_started - begin_blocks, cycle - begin_cycle,
              real'(blocks_started - begin_blocks) * BLOCK_CYCLES / real'(cycle - begin_cycle));
   endtask
@@ -435,6 +436,7 @@ module tb_sha_bank;
     last_progress = 0;
     write_next = 0;
     budget_min = '1;
+    digest_latency_min = 64'(max_cycles);
     budget_max = 0;
     clear_bench();
     idle_inputs();
@@ -468,6 +470,10 @@ module tb_sha_bank;
     set_knobs(32'hffff, 15, 25, 10, 0, 4);
     run_phase("slow sink", 400);
 
+    // short chunks behind a crawling sink, so finished digests queue up
+    set_knobs(32'hffff, 3, 100, 0, 0, 1);
+    run_phase("digest queue", 200);
+
     // reset with chunks hashing, then traffic again
     set_knobs(32'hffff, 50, 80, 4, 0, 8);
     reset_in_traffic();
@@ -478,8 +484,8 @@ module tb_sha_bank;
              kill_write_same_cycle);
     $display("block budget: %0d back-to-back starts, %0d to %0d cycles; %0d late-buffered starts",
              budget_samples, budget_min, budget_max, late_samples);
-    $display("first block start within %0d cycles of its write, digest %0d cycles after final start",
-             first_latency_max, digest_latency_max);
+    $display("first block start within %0d cycles of its write, digest %0d to %0d cycles after final start",
+             first_latency_max, digest_latency_min, digest_latency_max);
     $display("slot reused at once %0d times, engine pair busy %0d cycles, longest chunk %0d blocks",
              slot_reuse_fast, pair_busy_cycles, longest_chunk_blocks);
 
