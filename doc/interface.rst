@@ -36,6 +36,9 @@ list. After such a reset, software must clear the index, or rebuild it from the
 records it received, and then set LOCATOR_NEXT and the free list to match,
 before it sets CTRL.ENABLE.
 
+An APB transfer whose setup phase falls in reset is not a valid transfer. Its
+access phase is completed with PSLVERR and has no effect.
+
 After reset, CTRL.ENABLE is 0 and ``s_axis_tready`` stays low, so a beat
 presented in the first cycle after reset waits until software has loaded the
 configuration (the Gear table is undefined after reset) and set CTRL.ENABLE.
@@ -737,11 +740,16 @@ open, and 2 or more when an earlier instance had been accepted up to its TLAST
 but its last beats were still queued, so that its tail and its END record were
 lost as well. Nothing of any other stream changes.
 
+An ABORT or RELEASE write takes effect in the cycle after the access phase in
+which ``pready`` completes it. We call that the abort cycle. A beat accepted up
+to and including the access phase still belongs to the instance. It is counted
+in BYTES_IN and is squashed with the other queued beats.
+
 A DMA engine cannot withdraw a beat it has presented, so an abort also puts the
-stream into the drop state (DROP register). Beats of the stream, including a
-beat accepted in the cycle of the ABORT write, are accepted and discarded until
-software writes the stream's bit to RELEASE. The next beat then starts a new
-instance at offset 0.
+stream into the drop state (DROP register). Beats of the stream accepted from
+the abort cycle on are discarded, and not counted in BYTES_IN, until software
+writes the stream's bit to RELEASE. A beat accepted from the cycle after the
+RELEASE access phase on starts a new instance at offset 0.
 
 Where requests meet
 -------------------
@@ -751,8 +759,10 @@ Where requests meet
 
    * - Requests
      - Outcome
-   * - ABORT write and a beat of the same stream at the port in the same cycle
-     - the beat is accepted and discarded
+   * - ABORT write and a beat of the same stream accepted in its access phase
+     - the beat belongs to the aborted instance and is squashed with it
+   * - ABORT write and a beat of the same stream accepted in the abort cycle
+     - the beat is discarded by the drop state
    * - ABORT write and the cut of the stream's open chunk in the same cycle
      - a beat still inside the chunker in that cycle is discarded, so the chunk
        is dropped; a cut whose beat has already left the chunker stands

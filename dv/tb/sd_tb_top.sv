@@ -71,6 +71,8 @@ module sd_tb_top;
     string test;
     int unsigned seed = 1;
     sd_top_tests_pkg::sd_top_tests tests;
+    sd_perf_tests_pkg::sd_perf_tests perf;
+    sd_ctrl_tests_pkg::sd_ctrl_tests ctrl;
     if (!$value$plusargs("TEST=%s", test)) test = "single_random";
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -84,8 +86,14 @@ module sd_tb_top;
     tb.rst_n = 1'b1;
     #1;
     tb.rst_n = 1'b0;
-    tests = new(tb);
-    tests.run(test);
+    perf = new(tb);
+    ctrl = new(tb);
+    if (perf.has(test)) perf.run(test);
+    else if (ctrl.has(test)) ctrl.run(test);
+    else begin
+      tests = new(tb);
+      tests.run(test);
+    end
   end
 
 endmodule

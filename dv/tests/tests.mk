@@ -1,7 +1,8 @@
 # End-to-end tests of sd_top, one Verilator binary per build
 
 TOP_TB_SRCS := dv/tb/sd_tb_if.sv dv/tb/sd_tb_pkg.sv dv/tests/sd_top_tests.sv \
-	dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv
+	dv/tests/sd_perf_tests.sv dv/tests/sd_ctrl_tests.sv \
+	dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv $(sort $(wildcard dv/sva/*.sv))
 TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 TOP_TESTS := single_random segmentation cut_edges max_match final_lengths second_pass \
