@@ -66,8 +66,9 @@ mark. If none is, the new entry reads the home bucket at once. Each live entry
 therefore has either a follower or the tail mark, never both.
 
 A reading probe compares the returned bucket. A hit finishes with DUPLICATE and
-the stored locator. A miss with an overflow address reads the next bucket. A
-miss at the end of the chain finishes with CHAIN_ERROR when the last bucket is
+the stored locator. A miss with an overflow address reads the next bucket,
+unless that bucket would make the chain longer than CHAIN_LIMIT, which gives
+CHAIN_ERROR. A miss at the end of the chain finishes with CHAIN_ERROR when the last bucket is
 full and the chain already has CHAIN_LIMIT buckets, and otherwise hands off. A
 read error finishes with READ_ERROR.
 
@@ -132,12 +133,12 @@ Message model
 -------------
 
 ``index_message.m`` has probe entries, write-back entries, an AXI memory and
-software as separate agents that exchange messages. Every step is one message:
-a digest arrives, a read or write request is issued, the memory returns a
-bucket, a read error, a write response (OKAY, or an error with the write applied
-in full, not at all, or for an insert with only its control word), a write-back
-entry takes a bucket from the free list, or software pushes one. Responses to
-different IDs return in any order. A response that its entry does not expect
+software as separate agents that exchange messages. Every step is one event: a
+digest arrives, the memory returns a bucket, a read error or a write response
+(OKAY, or an error with the write applied in full, not at all, or for an insert
+with only its control word), a probe entry hands off, a write-back entry takes a
+bucket from the free list, or software pushes one. A request goes out in the
+step that decides it. Responses to different IDs return in any order. A response that its entry does not expect
 stops the check. Memory takes a read snapshot when it responds, and the models
 check that the engine never has a read and a write, or two writes, to one bucket
 in flight, so no ordering between the read and write channels is assumed.
@@ -155,7 +156,7 @@ in flight, so no ordering between the read and write channels is assumed.
      - 3, 1
      - 4, 1
    * - digests arriving (any order, repeats allowed)
-     - 4
+     - 5
      - 4
    * - home buckets, spare buckets held by software
      - 2, 2
@@ -393,9 +394,8 @@ What the models leave out
 -------------------------
 
 * Sizes. Two probe entries of 16, one or two write-back entries of 8, a free
-  list of one of 32, buckets of one or two entries instead of three, and at most
-  four digests in a run. A run with two write-back entries and four arrivals is
-  too slow for the five-minute limit.
+  list of one of 32, buckets of one or two entries instead of three, and four or
+  five digests in a run.
 * AXI detail. A bucket read is one response rather than eight beats, and the
   compare runs on that response. AR, AW and W handshakes are not modelled (a
   request goes out in the cycle it is decided), nor is W after AW.
@@ -415,8 +415,9 @@ Runs
 
 ``bash dv/murphi/run.sh build/murphi`` (the ``make model`` target) generates
 every variant with rumur, compiles it with ``cc -O2 -mcx16`` and runs it with a
-limit of 300 seconds. The times below were measured on a shared machine with
-about one core free, so they are upper figures.
+limit of 300 seconds. The times below are from one run of the target on a
+shared machine. On the same machine under heavy load they were up to twice as
+long (``pipeline_two`` took 87 s).
 
 .. list-table::
    :header-rows: 1
@@ -427,28 +428,33 @@ about one core free, so they are upper figures.
      - Time (s)
    * - ``message``
      - 
-     - 120,756
-     - 14
+     - 687,156
+     - 40
    * - ``message_cap2``
      - 
      - 245,082
-     - 33
+     - 15
    * - ``pipeline``
      - one cycle
      - 173,764
-     - 61
+     - 37
    * - ``pipeline_two``
      - two cycles
      - 249,748
-     - 87
+     - 61
    * - ``pipeline_wb2``
      - one cycle
      - 35,750
-     - 14
+     - 7
    * - ``pipeline_two_wb2``
      - two cycles
      - 44,790
-     - 18
+     - 11
 
 The five counterexample runs take under a second each. The whole target,
-including generation and compilation, took about six and a half minutes.
+including generation and compilation, took about four minutes.
+
+The pipeline model with two write-back entries and four arrivals was run once
+by hand and passed, with 340,466 states in 164 s (one-cycle compare) and
+468,446 states in 215 s (two cycles). It is not part of ``make model`` because
+on a loaded machine it would come too close to the five-minute limit.

@@ -27,7 +27,7 @@ off() {
 # Each bypass is also removed alone and must give its counterexample, so none of them is dead.
 runs=(
   "message|index_message.m|pass"
-  "message_cap2|index_message.m|pass|s/^  BUCKET_ENTRIES: 1;/  BUCKET_ENTRIES: 2;/|s/^  DIGESTS: 4;/  DIGESTS: 5;/|$no_chain_cover"
+  "message_cap2|index_message.m|pass|s/^  BUCKET_ENTRIES: 1;/  BUCKET_ENTRIES: 2;/|s/^  DIGESTS: 4;/  DIGESTS: 5;/|s/^  ARRIVALS: 5;/  ARRIVALS: 4;/|$no_chain_cover"
   "pipeline|index_pipeline.m|pass"
   "pipeline_two|index_pipeline.m|pass|$stages2"
   "pipeline_wb2|index_pipeline.m|pass|$wb2|$arrivals3|$no_handoff_cover"
