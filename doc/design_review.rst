@@ -77,7 +77,7 @@ case, and says so where none does yet.
      - serious, hang or wrong locator
      - The compare ignores retiring entries, and followers are released by an
        explicit hand-off.
-     - index unit bench tests index_collide (all nine collision kinds at retire, at hand-off and back to back) and index_merge; the Murphi pipeline model
+     - index unit bench tests index_collide (all nine collision kinds at retire, at hand-off and back to back) and index_merge; the counterexample of the Murphi pipeline model without the retire mask (make model)
    * - R9
      - The Gear table is undefined after reset, but TREADY rises at release, so
        a beat in the first cycle is chunked with garbage.

@@ -453,7 +453,15 @@ At the end of the chain a miss inserts:
   a bucket.
 
 The locator of an insert is the value of LOCATOR_NEXT, which then counts up by
-one. A locator is used for exactly one insert attempt. Each distinct digest is
+one. A locator is used for exactly one insert attempt, and chunks merged with
+that attempt report the same locator.
+
+When a write of an insert or spill returns an error, the result is WRITE_ERROR.
+If the failed write is the new bucket of a spill, no link is written and the
+bucket taken from the free list is not returned to it. If the failed write is
+the link, the new bucket has been written but is not reachable. In both cases
+software must reclaim the bucket itself. A failed insert may leave an entry in
+memory, which a later probe then reports as DUPLICATE with the same locator. Each distinct digest is
 reported NEW exactly once per index, provided no write error occurs.
 
 Memory transactions
@@ -637,7 +645,8 @@ PSLVERR is returned, and the write has no effect, for:
 * a value out of range (sizes outside 2048 to 65536, INDEX_BASE or a free
   bucket address with bits 6:0 set or above bit 47, BUCKETS above 32,
   CHAIN_LIMIT of 0 or above 255, GEAR_INDEX above 255);
-* a FREE_PUSH_HI write while the free list holds 32 addresses;
+* a FREE_PUSH_HI write while the free list holds 32 addresses, or for the
+  address 0, which a control word would read as no overflow;
 * a CTRL write that sets ENABLE while MIN_SIZE <= AVG_SIZE <= MAX_SIZE does not
   hold.
 
