@@ -245,20 +245,17 @@ module sd_sha_engine (
   wire sha_valid_s1 = (sha_round_s1 || sha_finish_s1 || sha_load_s1) && !dsp_slot_kill[sha_slot_s1];
 
   // T1 and T2 without h + K + W, which was summed a round ahead
-  wire [PAIR_W-1:0] sha_t1_pair_s1 = carry_save(
-      sha_hkw_s1, big_sigma1(sha_e_s1), choose(sha_e_s1, sha_f_s1, sha_g_s1)
-  );
-  wire [PAIR_W-1:0] sha_e_pair_s1 = carry_save(
-      sha_t1_pair_s1[WORD_W-1:0], sha_t1_pair_s1[PAIR_W-1:WORD_W], sha_d_s1
-  );
-  wire [PAIR_W-1:0] sha_t2_pair_s1 = carry_save(
-      sha_t1_pair_s1[WORD_W-1:0], sha_t1_pair_s1[PAIR_W-1:WORD_W], big_sigma0(sha_a_s1)
-  );
+  wire [WORD_W-1:0] sha_sigma1_s1 = big_sigma1(sha_e_s1);
+  wire [WORD_W-1:0] sha_choose_s1 = choose(sha_e_s1, sha_f_s1, sha_g_s1);
+  wire [WORD_W-1:0] sha_sigma0_s1 = big_sigma0(sha_a_s1);
+  wire [WORD_W-1:0] sha_majority_s1 = majority(sha_a_s1, sha_b_s1, sha_c_s1);
+  wire [PAIR_W-1:0] sha_t1_pair_s1 = carry_save(sha_hkw_s1, sha_sigma1_s1, sha_choose_s1);
+  wire [WORD_W-1:0] sha_t1_sum_s1 = sha_t1_pair_s1[WORD_W-1:0];
+  wire [WORD_W-1:0] sha_t1_carry_s1 = sha_t1_pair_s1[PAIR_W-1:WORD_W];
+  wire [PAIR_W-1:0] sha_e_pair_s1 = carry_save(sha_t1_sum_s1, sha_t1_carry_s1, sha_d_s1);
+  wire [PAIR_W-1:0] sha_t2_pair_s1 = carry_save(sha_t1_sum_s1, sha_t1_carry_s1, sha_sigma0_s1);
   wire [PAIR_W-1:0] sha_a_pair_s1 = carry_save(
-      sha_t2_pair_s1[WORD_W-1:0],
-      sha_t2_pair_s1[PAIR_W-1:WORD_W],
-      majority(
-          sha_a_s1, sha_b_s1, sha_c_s1)
+      sha_t2_pair_s1[WORD_W-1:0], sha_t2_pair_s1[PAIR_W-1:WORD_W], sha_majority_s1
   );
 
   // On a load turn the sum is H7 + h + K[0] + M[0] for round 0 of the new
@@ -312,7 +309,6 @@ module sd_sha_engine (
   wire [WORD_W-1:0] sha_new_e_s2 = sha_e_pair_s2[WORD_W-1:0] + sha_e_pair_s2[PAIR_W-1:WORD_W];
   wire [WORD_W-1:0] sha_new_hkw_s2 = sha_hkw_pair_s2[WORD_W-1:0] + sha_hkw_pair_s2[PAIR_W-1:WORD_W];
   wire [WORD_W-1:0] sha_new_w_s2 = sha_w_pair_s2[WORD_W-1:0] + sha_w_pair_s2[PAIR_W-1:WORD_W];
-
 
   // digest offer, alternating when both slots hold one
   wire sha_dig_both = (sha_slot_is_digest == {SLOTS{1'b1}});

@@ -141,8 +141,8 @@ module sd_sha_slot (
   endgenerate
 
   // Every slot has its own feed-forward adders, fed straight from its
-  // registers. A shared pair would need the stage 2 slot select, with its
-  // fanout of 512, in front of the 32-bit adds.
+  // registers. A shared set would put the stage 2 slot select, which fans out
+  // to 512 mux bits, in front of the 32-bit adds.
   generate
     for (word = 0; word < SD_DIGEST_W / WORD_W; word = word + 1) begin : g_feed
       assign sha_feed_sum[WORD_W*word+:WORD_W] = sha_hash_q[WORD_W*word+:WORD_W] +
