@@ -71,7 +71,11 @@ class sd_axis_source;
   longint        beats_accepted;
   longint        beats_dropped;
   longint        beats_dropped_at_abort;
+  longint        beats_kept_at_abort;
+  longint        beats_dropped_at_release;
   longint        last_accept_cycle;
+  longint        release_cycle [SD_NUM_STREAMS];
+  longint        accept_count  [SD_NUM_STREAMS];
 
   function new(sd_vif_t vif, sd_scoreboard sb);
     this.vif = vif;
@@ -223,11 +227,12 @@ class sd_axis_source;
     int s = present_stream;
     beats_accepted++;
     last_accept_cycle = cycle;
+    accept_count[s]++;
     if (!enabled) fail($sformatf("beat of stream %0d accepted while CTRL.ENABLE is clear", s));
     if (drop[s]) begin
       beats_dropped++;
       if (cycle == abort_cycle[s]) beats_dropped_at_abort++;
-      note($sformatf("beat of stream %0d with %0d bytes, TLAST %0d, accepted in the drop state at cycle %0d (ABORT write at %0d)",
+      note($sformatf("beat of stream %0d with %0d bytes, TLAST %0d, accepted in the drop state at cycle %0d (abort cycle %0d)",
                      s, present_bytes, present_last, cycle, abort_cycle[s]));
     end else begin
       sb.accept(s, present_packed, present_bytes, present_last);
@@ -235,11 +240,15 @@ class sd_axis_source;
     presenting = 0;
   endfunction
 
+  // An ABORT or RELEASE write acts from the cycle after its access phase,
+  // so a beat taken in the access phase is booked before the write.
   task run();
     bit beat_fire;
     bit apb_fire;
     bit [11:0] apb_addr;
     bit [31:0] apb_data;
+    longint beat_cycle;
+    int beat_stream;
     forever begin
       @(negedge vif.clk);
       beat_fire = vif.rst_n && vif.s_axis_tvalid && vif.s_axis_tready;
@@ -247,6 +256,7 @@ class sd_axis_source;
                  !vif.pslverr && vif.pstrb == 4'hF;
       apb_addr = vif.paddr;
       apb_data = vif.pwdata;
+      beat_cycle = vif.cycle;
       @(posedge vif.clk);
       #1;
 
@@ -258,24 +268,29 @@ class sd_axis_source;
         continue;
       end
 
-      // register writes that change what the port does, in the same edge
+      beat_stream = present_stream;
+      if (beat_fire) begin
+        if (drop[beat_stream] && apb_fire && apb_addr == SD_REG_RELEASE && apb_data[beat_stream])
+          beats_dropped_at_release++;
+        accepted(beat_cycle);
+      end
+
+      // register writes that change what the port does
       if (apb_fire && apb_addr == SD_REG_CTRL) enabled = apb_data[SD_CTRL_ENABLE];
       if (apb_fire && apb_addr == SD_REG_ABORT)
         for (int s = 0; s < SD_NUM_STREAMS; s++)
           if (apb_data[s]) begin
+            if (beat_fire && beat_stream == s && !drop[s]) beats_kept_at_abort++;
             drop[s] = 1;
-            abort_cycle[s] = vif.cycle;
+            abort_cycle[s] = beat_cycle + 1;
             sb.abort(s);
           end
       if (apb_fire && apb_addr == SD_REG_RELEASE)
         for (int s = 0; s < SD_NUM_STREAMS; s++)
-          if (apb_data[s]) begin
-            if (beat_fire && present_stream == s)
-              fail($sformatf("bench presented stream %0d in its RELEASE cycle", s));
+          if (apb_data[s] && drop[s]) begin
             drop[s] = 0;
+            release_cycle[s] = beat_cycle + 1;
           end
-
-      if (beat_fire) accepted(vif.cycle);
 
       // next beat, or hold the one not yet taken
       if (!presenting) begin

@@ -86,6 +86,18 @@ module sd_tb_top;
     tb.rst_n = 1'b1;
     #1;
     tb.rst_n = 1'b0;
+
+    // The synchronized reset inside may start low from a random initial
+    // state and then has no edge, so its flops only reset at the first clock.
+    // The bound unit checkers sample that edge and are held off until then.
+    $assertoff(0, dut);
+    fork
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+      end
+    join_none
     perf = new(tb);
     ctrl = new(tb);
     if (perf.has(test)) perf.run(test);

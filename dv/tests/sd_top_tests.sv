@@ -650,13 +650,16 @@ package sd_top_tests_pkg;
         end
     endtask
 
-    // One stream sends a byte per beat, so TREADY stays high and the beat
-    // accepted in the cycle of the ABORT write is the usual case. Half the
-    // rounds send one-byte files, so that beat is a whole instance.
+    // One stream sends a byte per beat, so TREADY stays high and beats are
+    // taken both in the access phase of the ABORT write, where they still
+    // belong to the instance, and in the abort cycle, where the drop state
+    // discards them. Half the rounds send one-byte files, so such a beat is a
+    // whole instance.
     task abort_edge();
       sd_cfg c = new();
       sd_seg_policy trickle = new();
       int s = $urandom_range(15, 0);
+      bit [15:0] mask = 16'(1) << s;
       small_chunks(c);
       c.randomize_index();
       busy_memory();
@@ -676,11 +679,21 @@ package sd_top_tests_pkg;
           end
         end
         repeat ($urandom_range(3000, 200)) @(posedge vif.clk);
-        abort_once(16'(1) << s, 0, 0);
+
+        // keep presenting through the abort cycle, then stop the stream
+        env.apb.write_ok(SD_REG_ABORT, mask);
+        repeat (2) @(posedge vif.clk);
+        env.source.hold[s] = 1;
+        env.source.flush(s);
+        env.wait_stream_drained(s);
+        env.apb.write_ok(SD_REG_RELEASE, mask);
+        env.source.hold[s] = 0;
         env.wait_drained();
       end
-      if (env.source.beats_dropped_at_abort == 0) fail("no beat was taken in the cycle of an ABORT write");
-      note($sformatf("%0d beats taken in the cycle of their ABORT write", env.source.beats_dropped_at_abort));
+      note($sformatf("%0d beats taken in the access phase of their ABORT write, %0d in the abort cycle",
+                     env.source.beats_kept_at_abort, env.source.beats_dropped_at_abort));
+      if (env.source.beats_kept_at_abort == 0) fail("no beat was taken in the access phase of an ABORT write");
+      if (env.source.beats_dropped_at_abort == 0) fail("no beat was taken in an abort cycle");
       env.finish();
     endtask
 
