@@ -1,17 +1,17 @@
 Stord-CDC microarchitecture
 ===========================
 
-This document describes how the block is built, unit by unit, for an engineer
-who joins the team. What is visible at the ports and registers is specified in
-the interface specification; this document adds the internal boundaries, the
-pipelines and the storage. Widths and codes come from the include files in
-``rtl/include`` (``sd_params.vh``, ``sd_record.vh``, ``sd_bucket.vh``,
-``sd_regs.vh``).
+Stord-CDC takes beats of sixteen streams on one AXI4-Stream port, packs each
+stream into 8-byte beats and runs them through an eight-stage boundary loop
+that steps the rolling hash and makes the cut test on one byte per stage. The
+beats then land in a 4 KiB staging ring per stream, from which a block builder
+feeds 64-byte blocks to sixteen SHA-256 hash slots. Each finished digest goes to
+the index engine, which looks it up in the dedup index over AXI4, and the record
+unit sends one record per chunk in cut order. What is visible at the ports and
+registers is specified in the interface specification. This document describes
+how the block is built, for an engineer who joins the team.
 
-Overview
---------
-
-Data flows in one direction through the block::
+::
 
   s_axis --> sd_ingress --> sd_issue --> sd_loop --> sd_staging --> sd_dispatch
                  ^              |           |             |             |
@@ -23,47 +23,1092 @@ Data flows in one direction through the block::
                                                     |
                                                   m_axi
 
-Every unit runs on ``clk`` with the synchronized active-low reset. Signal names
-start with the producing unit's prefix (``ing_``, ``iss_``, ``ctx_``, ``lp_``,
-``stg_``, ``dsp_``, ``sha_``, ``idx_``, ``rec_``, ``reg_``). Stage suffixes
-(``_s0`` to ``_s7``, ``_q`` for a plain register) mark the pipeline position.
+All units run on ``clk`` with the active-low reset that ``sd_reset_sync``
+releases on the second edge after ``rst_n`` rises. Signal names start with the
+prefix of their unit (``ing_``, ``iss_``, ``lp_``, ``stg_``, ``dsp_``, ``sha_``,
+``idx_``, ``rec_``, ``reg_``). The context table belongs to the issue front end
+and drives ``iss_*`` names. A suffix gives the pipeline position, such as
+``_f3`` and ``_f4`` in the front end, ``_s2`` in the SHA engine and ``_q`` for a
+plain register. Widths and codes come from the include
+files in ``rtl/include`` (``sd_params.vh``, ``sd_record.vh``, ``sd_bucket.vh``,
+``sd_regs.vh`` and the generated ``sd_rabin_poly.vh``). RAMs are instantiated
+only through ``sd_ram_1p`` and ``sd_ram_1r1w``. With ``SD_ASAP7_MACROS``
+defined they map the sizes in the RAM table under Budgets onto ASAP7 macros,
+and they build any other size from flops.
 
-Abort is one pulse, ``reg_abort_valid`` with ``reg_abort_mask[15:0]``, seen by
-every unit in the same cycle. In that cycle every unit discards all work of the
-masked streams that it holds or that it receives in that cycle. The loop output
-register counts as part of the loop, so a beat in ``lp_out_*`` in the abort
-cycle is discarded by its consumers. Work that left the loop before the abort
-cycle is kept: those chunks are cut and complete normally.
+Interleaved contexts
+--------------------
+
+Two parts of the block are serial loops: the rolling hash, where byte n needs
+the state after byte n-1, and the SHA-256 rounds, where round t needs round
+t-1. We pipeline both anyway by interleaving independent contexts, following
+"Interleaving: A Multithreading Technique Targeting Multiprocessors and
+Workstations" (Laudon, Gupta and Horowitz). Section 3 of the paper issues
+round-robin every cycle among the contexts that are available, lets a context
+drop out while it waits, and squashes only the instructions of the context that
+drops out. Section 6 tags each instruction in the pipeline with its context
+identifier. Its interleaved program counter unit (Section 6.3) holds the next
+PC of each context in a register that is loaded a fixed number of stages after
+issue and kept until the context issues again, and it squashes by matching the
+identifier. We take these ideas and leave the paper's workloads, pipeline and
+figures behind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paper
+     - Boundary loop
+     - SHA-256 engine
+   * - context
+     - stream, 16
+     - hash slot, 2 per engine
+   * - instruction
+     - one 8-byte beat
+     - one round turn
+   * - issue among available contexts
+     - ``sd_issue`` picks one stream per cycle, round-robin
+     - the two slots alternate by a phase bit
+   * - context unavailable
+     - no queued beat, no ring room or tags, held, or its previous beat still
+       in the loop
+     - no block buffered, or digest waiting for the index
+   * - next-PC holding register
+     - ``sd_context``: hash, chunk count, offset, history
+     - slot registers: chaining value, working variables, schedule window
+   * - context tag carried down the pipeline
+     - stream number in each stage
+     - slot bit in stage 2
+   * - squash by context
+     - an abort clears the valid bits of the stream's beats
+     - ``dsp_slot_kill`` empties one slot
+
+A beat depends on the whole state that its predecessor leaves after stage 7.
+A stream therefore has at most one beat in the loop and issues at most once in
+8 cycles, which is the single-context limit of the fine-grained machines in
+Section 2.1 of the paper. It costs nothing at the targets, because one stream
+still runs at 1 byte per cycle and eight ready streams fill the loop. In the
+SHA-256 engine a round takes two cycles, and two slots are exactly enough to
+keep the pipeline busy. A slot that is not ready loses its turn, and the other
+slot does not take it.
 
 Chunk tags
 ----------
 
-A chunk tag (6 bits, 64 tags) names one node of a stream's record order: a
-chunk, an END marker or an ABORT marker. Tags are allocated by ``sd_dispatch``
-when the node is created, in stream order, at the point where the loop output
-is turned into ring events. A tag is freed by ``sd_record`` when its record has
-left (or when a dropped tag reaches the head of its order list). Because tags
-are allocated at chunk open, per-tag close fields replace per-stream close
-queues: the close of a chunk writes its length, reason and end pointer into the
-tag's entry, and nothing can overtake it.
+A chunk tag (6 bits, 64 tags) names one node in the record order of a stream:
+a chunk, an END marker or an ABORT marker. ``sd_dispatch`` allocates a tag when
+it creates the node, in stream order, as the beat leaving the loop is turned
+into ring events. ``sd_record`` frees the tag once the record has left, or once
+a dropped node reaches the head of its order list. A chunk has its tag from its
+first byte on, and its close writes the length, reason and end position into
+fields kept per tag in dispatch and in the record table. This replaces a
+per-stream close queue, and closes of tiny chunks cannot overtake or overwrite
+each other.
 
-``sd_issue`` reserves tags at issue so that allocation at the loop exit never
-fails: a non-final beat reserves one tag (a chunk may open in it) and a final
-beat two (a chunk may open in it, and the END marker). Unused reservations are
-returned when the beat's events are processed.
+``sd_issue`` reserves tags when it picks a beat, and allocation at the loop exit
+cannot fail. A non-final beat reserves one tag (a chunk may open in it) and a
+final beat two (a chunk may open in it, and the END marker). When the beat
+reaches the loop exit its reservation is returned and the tags it actually
+uses are taken from the pool in the same cycle. Markers are nodes and take
+tags too. An END or ABORT record waits in the order list behind the chunks of
+its stream like any chunk record.
+
+Ingress
+-------
+
+``sd_ingress`` is the AXI4-Stream slave. An accepted beat goes into a two-entry
+input buffer. The head beat has its kept bytes compacted in lane order and is
+loaded into the merge stage together with the residue of its stream (0 to 7
+bytes). The merge stage shifts the compacted bytes behind the residue and
+pushes each full beat, and the final beat of an instance, into the queue of the
+stream. The queues of all sixteen streams share one 128 x 64 RAM, 8 entries per
+stream at address ``{stream, pointer}``. The final flag and byte count of each
+entry sit in flops beside the RAM, because the scheduler needs them before the
+RAM is read.
+
+.. list-table:: Ingress pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - port
+     - beat accepted into the input buffer, or discarded in the drop state
+   * - 1
+     - buffer head
+     - TKEEP compaction, residue lookup, merge stage loaded
+   * - 2
+     - merge
+     - shift behind the residue, push a full or final beat, flags and
+       occupancy updated
+   * - 3
+     - queue write
+     - RAM written, the scheduler already sees the entry
+
+``s_axis_tready`` is a register that is high while the second buffer entry is
+free, ANDed with CTRL.ENABLE. When the head beat waits on a full queue, the
+buffer fills and TREADY falls whatever TID is presented, because AXI4-Stream
+cannot reorder.
+
+The merge stage carries the residue of its stream in its registers, loaded with
+the beat. A head beat of the same stream takes the residue that the merge stage
+is producing in that cycle. Two beats of one stream can then follow each other
+without a bubble, and the 16-way residue lookup stays out of the merge. A TLAST
+beat is handled by its byte total:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Residue plus kept bytes
+     - Queue writes
+   * - 0 to 7
+     - one final beat of that many bytes (0 is legal)
+   * - 8
+     - one full beat with the final flag
+   * - 9 to 15
+     - a full beat, then a final beat of the remainder in the next cycle while
+       the head waits
+
+The ingress counts, per stream, the instances accepted whose final beat has
+not yet left the loop (``ing_inst_pending``, 5 bits). An ABORT record reports
+this count, and a nonzero count sets the OPEN bit of the stream in STATUS. The
+drop state is one bit per stream, set by an abort and cleared by RELEASE. In
+the drop state a beat is accepted and discarded at the port. In the abort
+cycle a beat of the stream in the buffer or the merge stage loses its live bit
+and is dropped when it reaches the merge stage, and the residue, queue pointers
+and occupancy of the stream are cleared.
+
+Issue and front end
+-------------------
+
+``sd_issue`` picks one stream per cycle, round-robin from the stream after the
+last one picked, among the eligible streams. A stream is eligible when
+
+* its queue holds a beat (``ing_queue_ready``),
+* its ring has room for the beat (``stg_room``),
+* dispatch can reserve two tags (``dsp_tag_room``) and does not hold the stream
+  (``dsp_hold``),
+* its gap counter is zero, and it is not being aborted in this cycle.
+
+The gap counter is loaded with 7 at the pick and counts down to zero, and a
+stream is picked at most once in 8 cycles. This is the only interlock of the
+loop. It also covers the ring and tag reservations of the picked beat, which
+reach ``stg_room`` and ``dsp_tag_room`` only a cycle after the pick.
+
+.. list-table:: Front-end timing, pick in cycle P
+   :header-rows: 1
+
+   * - Cycle
+     - Registers
+     - Work
+   * - P
+     - (pick)
+     - eligibility, round-robin grant, gap counter loaded
+   * - P+1
+     - ``iss_rsv_*``
+     - ring space and tags reserved, queue entry popped, queue RAM read
+   * - P+2
+     - ``*_f2``
+     - queue RAM data out
+   * - P+3
+     - ``iss_la_*``, ``iss_*_f3``
+     - Gear table reads of bytes 0 and 1, history RAM read, context row
+       decoded
+   * - P+4
+     - ``iss_*_f4``
+     - Gear table read of byte 2, context read with forwarding
+   * - P+5
+     - ``iss_*``
+     - loop stage 0
+
+An abort clears the valid bit of a beat of the stream in each front-end
+register. The popped queue entry is already gone, and the ingress clears the
+rest of the queue in the same cycle.
+
+Forwarding
+~~~~~~~~~~
+
+A beat picked in cycle P reaches stage 0 in P+5 and the loop output register
+``lp_out_*`` in P+13. The context table is written at the end of that cycle.
+The same stream can be picked again from P+8 on, and two bypasses make sure its
+next beat starts from the newest state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Next pick
+     - Where the previous beat is
+     - Bypass
+   * - P+8
+     - in ``lp_out`` while the next beat is in stage 0
+     - ``sd_loop`` takes hash, count and offset from ``lp_out_*``
+       (``lp_out_hit``)
+   * - P+9
+     - in ``lp_out`` while the next beat is in F4
+     - ``sd_context`` loads ``iss_hash``, ``iss_count`` and ``iss_offset``
+       from ``lp_out_*`` (``forward_f4``)
+   * - P+10 or later
+     - written to the context table
+     - none
+
+Context
+-------
+
+``sd_context`` holds the next state of each stream in flops: the rolling hash
+(64 bits, 63 used by Rabin), the bytes of the open chunk (17 bits, 0 when no
+chunk is open) and the stream offset (48 bits). The table is written from
+``lp_out_*`` and cleared for an aborted stream, with the abort winning in the
+same cycle. The row is decoded in F3 and read in F4, because the select fans
+out to all context flops.
+
+The Rabin build also keeps the history of the last eight beats of each stream
+in a 128 x 64 1R1W RAM. Beat k of an instance is written at ``{stream, k mod 8}``
+when it is in stage 0, and read in F3 of beat k+8, whose outgoing bytes it
+holds. Only a final beat can be short, which puts byte n-64 in the same lane of
+the beat eight back. A pointer and a full bit per stream select zero outgoing
+bytes for the first eight beats of an instance. Both are cleared by a final
+beat and by an abort. The read and the write of one entry are at least eight
+beats apart and do not meet in one cycle. This matters because the macro
+returns undefined data for a read of the address being written. The Gear build
+has no history.
+
+Boundary loop
+-------------
+
+``sd_loop`` takes one beat per cycle through eight stages. The hash of a byte
+is stepped one stage ahead of its cut test, which keeps the 64-bit Gear add and
+the masked zero test out of series. Stage 0 steps bytes 0 and 1 from the entry
+state and tests nothing. The first cut test is in stage 1, which tests bytes 0
+and 1 and steps byte 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Hash step
+     - Cut test
+   * - 0
+     - bytes 0 and 1, from the entry state
+     - none
+   * - 1
+     - byte 2
+     - bytes 0 and 1
+   * - k = 2 to 6
+     - byte k+1
+     - byte k
+   * - 7
+     - none
+     - byte 7
+
+The cut test of one byte is the masked zero test of its hash under MASK_STRICT
+and MASK_LOOSE, a select by the AVG flag, an AND with the MIN flag, an OR with
+the MAX flag and an AND with ``byte < nbytes``. The three flags are prepared
+ahead, and only the match bit arrives late. The flags of byte 0 come from the
+entry count against MIN-1, AVG-1 and MAX-1 in stage 0. The flags of byte k+1
+come from the count before byte k against MIN-2, AVG-2 and MAX-2, in the stage
+that tests byte k, and a cut on byte k clears the MIN and MAX flags. The six limits are
+registered from the size registers, which change only while the block is idle.
+The count increment and the cut length run beside the test. In stage 1 the test
+of byte 1 waits for the cut of byte 0 in this way. A cut on a matching byte
+reports MATCH even when the count is also at MAX.
+
+Bytes past ``nbytes`` still step the hash. Only a final beat is short, and it
+leaves a zero state behind, which keeps such a step away from any cut test and
+from the context.
+
+In the Gear build stage 0 adds two table words to the entry state at once, as
+4H + 2G[b0] + G[b1], through one carry-save layer and one 64-bit add. Beside it
+stage 0 forms the hash after byte 0 alone, which stage 1 tests. The Rabin
+step is two XOR trees of eight constant rows each (the 8 bits shifted past x^62
+and the outgoing byte), and stage 0 chains two of them.
+
+Gear table lookahead
+~~~~~~~~~~~~~~~~~~~~
+
+There is one copy of the Gear table per byte lane, eight 256 x 64 one-port
+RAMs. The lookup address is a byte of the beat and does not depend on the hash,
+which lets each read go out two cycles before the add that uses it. The macro
+answers in the next cycle and the word is registered once more
+(``gear_word_q``), which keeps the macro access out of the add stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Read issued in
+     - Address from
+     - Added in stage
+   * - 0 and 1
+     - F3
+     - ``iss_la_data``
+     - 0
+   * - 2
+     - F4
+     - ``iss_la_data`` byte 2, registered
+     - 1
+   * - 3
+     - stage 0
+     - ``iss_data``
+     - 2
+   * - k = 4 to 7
+     - stage k-3
+     - the beat in that stage
+     - k-1
+
+An APB write to GEAR_DATA_HI writes all eight copies at once. Such writes come
+only while the block is disabled and idle, and they cannot meet a lookup.
+
+Leaving the loop
+~~~~~~~~~~~~~~~~
+
+Stage 7 registers the beat into ``lp_out_*``. From there it is written back to
+the context, counted by the ingress (a final beat ends a pending instance) and
+captured by staging. A final beat leaves hash, count and offset at zero for the
+next instance. ``lp_out_end`` is set when a final beat closes a non-empty
+chunk. Each beat holds at most one cut, because MIN is at least 2048, and opens
+at most one chunk.
+
+Staging rings
+-------------
+
+Each stream has a ring of 256 words of 16 bytes in a one-port 256 x 128 RAM.
+``sd_staging`` registers the beat leaving the loop into stage S1 and writes it
+to the ring from there. A beat of a stream aborted in the capture cycle is not
+captured. The pointers of a ring are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Unit
+     - Meaning
+   * - ``wr_q``
+     - 8-byte half
+     - next half to write
+   * - ``rsv_q``
+     - half
+     - halves reserved at issue
+   * - ``rel_q``
+     - word
+     - first word not yet released
+   * - ``last_end_q``
+     - byte
+     - end of the last closed chunk, for the abort rewind
+
+Each pointer carries one wrap bit. The write pointer moves by one half per beat
+with bytes. A final beat of 1 to 7 bytes is padded to a half, and a
+final beat of no bytes takes no space and writes nothing.
+
+Writes and reads
+~~~~~~~~~~~~~~~~
+
+The RAM has no write mask, and each beat is written as a full word together
+with the previous beat of the stream, which is held in ``held_q``. A beat that
+starts a word is written into both halves, and the next beat rewrites the word
+with the held beat below it. For example, beats B0 and B1 at halves 0 and 1
+write word 0 as ``{B0, B0}`` and then as ``{B1, B0}``.
+
+The block builder reads one word per cycle through the same port. A ring write
+takes the port and the read retries in the next cycle (``stg_rd_ready`` low).
+Read data returns one cycle later on ``stg_rd_data``, muxed by the stream of
+the read.
+
+Space rules
+~~~~~~~~~~~
+
+Space is reserved at issue and counted in whole words. A beat has room when its
+half is the upper half of a word already reserved, or when at least one whole
+word is free between the reservation and the release point. ``stg_room`` is
+registered from the pointers after this cycle's reservation.
+
+Space is released only up to the read position of the oldest live chunk of the
+stream, rounded down to a word. A younger chunk in a second slot reads bytes
+that lie behind unread data of the older chunk (finding R1 of the design
+review), and a word whose lower half is still unread would be overwritten by the
+full-word write (R2). The builder moves the release point after each block of
+the oldest live chunk. When the final block of that chunk is built, the release
+point jumps to the read position of the next chunk if a slot already holds it,
+and to the end of the finished chunk otherwise. With no live chunk, everything
+below the write word is free.
+
+Abort rewind
+~~~~~~~~~~~~
+
+In the cycle after an abort (the token cycle), the write pointer and the
+reservation go back to the end of the last closed chunk, rounded up to a whole
+word. The next full-word write then cannot land on the tail of a closed chunk
+that is still unread. When no closed chunk is live, the release point is set to
+the same word and the ring is empty. The token trails the abort by a cycle, to
+let a beat that left the loop before the abort be written and counted in
+``last_end_q`` first.
+
+Dispatch
+--------
+
+``sd_dispatch`` turns each beat in S1 into record nodes and closes, queues new
+chunks for hash slots and sequences aborts. For the beat's events it uses the
+first one or two tags of the tag pool (``tag_a`` and ``tag_b``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in the beat
+     - Nodes and closes
+   * - ``open``
+     - chunk node on ``app0`` with ``tag_a``, pushed into the grant queue
+   * - ``cut``
+     - ``close0`` of the stream's open chunk, MATCH or MAX
+   * - ``end``
+     - ``close1`` with reason END, of ``tag_a`` when the chunk opened in this
+       beat, otherwise of the open chunk
+   * - ``final``
+     - END node on ``app1``, with the next free tag
+
+A final beat can carry all four. For example, a final beat of 8 bytes with a
+MATCH cut after byte 2 closes the open chunk on ``close0``, opens a chunk at
+byte 3 on ``app0``, closes it with END on ``close1`` and appends the END node on
+``app1``. The offsets of the nodes are computed from ``lp_out_base``, and the
+ring positions of chunk start and end from the write pointer.
+
+Dispatch keeps per tag the stream, a per-stream sequence number, the start and
+end ring positions, the length and four flags (closed, queued for a slot,
+dropped, free pending). Per stream it keeps the tag and slot of the open chunk,
+the next sequence number, the tags held for beats in flight and the offset
+after the last cut, which an ABORT record reports.
+
+Tag pool and reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sd_tag_pool`` is a FIFO of free tags that starts full and takes and returns
+up to two tags per cycle. ``dsp_tag_room`` is set when the free tags less the
+reserved ones (``held_total``) come to at least four: two for an issue in the
+current cycle and two for the issue of the previous cycle, which the registered
+flag has not counted yet. It is also low while any ABORT marker waits. The
+loop then drains and the ``app1`` port, which END nodes and markers share,
+becomes free.
+
+A tag freed by the record unit while the grant queue still holds its dropped
+chunk is not returned at once. It is marked free pending and goes back to the
+pool when the queue skips the entry. This keeps a stale queue entry from
+meeting a reused tag.
+
+Grants
+~~~~~~
+
+New chunks wait in the grant queue, 64 entries of tags with the head in flops,
+and get hash slots in arrival order over all streams. The head is granted the
+lowest free slot. A head whose chunk was dropped by an abort is skipped. A
+chunk that closes in the cycle of its grant takes its close fields by bypass.
+
+There are at least as many slots as streams, and the dispatch checker asserts
+it. This keeps the block free of deadlock. A waiting chunk is younger than all
+slot holders, and a stream has at most one open chunk. At least one holder is
+therefore a closed chunk with all its bytes staged, which finishes and frees
+its slot.
+
+Block builder
+-------------
+
+``sd_block_builder`` keeps one entry per hash slot with the tag, stream,
+sequence number, read position, end position, length and state flags of its
+chunk. It picks
+round-robin among slots that are valid, not already building, not past their
+final block, have an empty block buffer, and have either a whole block staged
+beyond the read position or a closed chunk.
+
+.. list-table:: Builder pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - B0
+     - pick
+     - round-robin slot pick into ``next_slot_q``
+   * - B1
+     - take
+     - block shape (data bytes, padding, last) and word count, job registers
+   * - B2 to B1+n
+     - read
+     - one ring word per cycle, up to five, retried on a ring write
+   * - +1
+     - capture
+     - last word into the gather registers
+   * - +2
+     - form
+     - rotate by the read offset, pad, insert the bit length
+   * - +3
+     - ``dsp_blk_valid``
+     - block to the slot's buffer
+
+A block of 64 bytes at an arbitrary byte offset spans up to five words. The
+next job reads from the cycle after the last read of the previous one, and the
+builder keeps up one block per five cycles. The block shape follows the bytes
+left in the chunk:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes left
+     - Block
+   * - 64 or more, or chunk still open
+     - 64 data bytes
+   * - 56 to 63, chunk closed
+     - data, 0x80, zeros, not last
+   * - 0 to 55, chunk closed
+     - data, 0x80, zeros, 64-bit bit length, last
+   * - after a 56 to 63 block
+     - zeros and bit length, last
+
+Final-block rule
+~~~~~~~~~~~~~~~~
+
+A final block is not built before the previous chunk of the same stream has
+started its final block in the SHA bank. The builder counts the finals started
+per stream (``fin_seq``) and builds a final block only when the sequence number
+of the slot equals that count. Records leave in cut order, and finishing a
+short chunk ahead of a long one gains nothing. The rule keeps the wait for
+order to about two blocks (R11), while all other blocks of the two chunks still
+overlap. It also makes the finals of a stream complete in sequence order, which
+lets the builder count live chunks with a per-stream counter of finals built
+(``rd_seq``).
+
+A slot killed by an abort rests for three cycles before it can be granted
+again, by which time the bank has emptied its buffer.
+
+SHA-256 bank
+------------
+
+``sd_sha_bank`` holds eight engines of two slots each. Slot s is slot s mod 2
+of engine s / 2. Each engine has one two-stage round pipeline that the two
+slots share by a phase bit, which toggles each cycle. In any cycle stage 1
+works on one slot and stage 2 on the other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - select the slot's registers, then carry-save reduce T1 + T2 into the new
+       a, d + T1 into the new e, h + K + W of the next round and the schedule
+       word t+16
+   * - 2
+     - four 32-bit carry-propagate adds, write the slot's working variables,
+       schedule window and the sum h + K + W
+
+The sum h + K[t] + W[t] is formed a round ahead, from g (which becomes h) and
+the next schedule word, and a round holds one carry-propagate add per result.
+The feed-forward adders are built per slot and fed straight from the slot
+registers. Shared adders would need the 512-bit slot select in front of them.
+
+A slot takes turns of three kinds, each two cycles long:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Turn
+     - When
+     - Effect
+   * - load
+     - block buffered and the slot waiting, or combined with a finish
+     - working variables from the chaining value, window from the buffer, the
+       buffer freed (``sha_blk_start``)
+   * - round
+     - 64 times per block
+     - one SHA-256 round and one schedule word
+   * - finish
+     - after round 63
+     - chaining value plus working variables, then the digest or the next
+       block
+
+A finish turn that has the next block buffered loads it in the same turn. The
+blocks of a busy slot therefore start 130 cycles apart (65 turns). A slot
+consumes the bytes of a block when it starts the block, and that is the point
+from which the latency target is measured. The last block of a chunk reaches
+the digest state 132 cycles after its load turn.
+
+The buffer is free again as the load turn ends, which gives the builder about
+128 cycles to deliver the next block. The block buffer, chaining value and
+working variables carry no reset, as the slot state never reads them before a
+first block has loaded them.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - no chunk
+   * - WAIT
+     - chunk started, waiting for a block
+   * - ROUNDS
+     - block in the round pipeline
+   * - FINISH
+     - feed-forward turn next
+   * - DIGEST
+     - digest offered to the bank output
+   * - SENT
+     - digest in the bank output register
+
+Each engine offers one finished digest, alternating between its slots when both
+have one, and the bank takes one per cycle round-robin over the engines into
+its output register (``sha_dig_*``). The slot is freed when the index accepts
+the digest, and ``sha_slot_done`` pulses in the next cycle. ``dsp_slot_kill``
+returns a slot to FREE and cancels a buffer write or stage 2 update of the same
+cycle.
+
+Index engine
+------------
+
+``sd_index`` keeps an in-flight table of 16 probe entries and
+``SD_WB_ENTRIES`` (8) write-back entries. A probe entry reads buckets with ARID
+equal to its number. Once its last read has returned and the outcome is an
+insert or a spill, it hands the digest, bucket and waiters to a write-back
+entry and is free for the next digest. Misses then do not hold probe entries
+through their write latency (R13). The index accepts at most one digest per
+cycle, under a credit count of probe entries not yet promised to a digest in
+the compare pipeline. The credit comes back when a digest merges, when a probe
+hands off, and when a finished probe is posted.
+
+Compare pipeline
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - X
+     - intake
+     - ``sha_dig_valid`` and ``idx_dig_ready``
+   * - X+1
+     - A
+     - 16-bit group compares with the digests of all probe and write-back
+       entries and with the digest in stage B, home-bucket key compares,
+       bucket index shifted out
+   * - X+2
+     - B
+     - groups reduced, bucket address added to INDEX_BASE, corrections,
+       decision, entry allocated
+
+Stage A compares against the table as it was a cycle before stage B. Two
+entries can change in between, and stage B takes their result from elsewhere.
+A probe allocated in the previous cycle takes the direct compare with the
+digest that was ahead. A write-back entry loaded in the previous cycle takes the
+compare of the probe it came from, which stage A still saw. Entries that retire
+in the decision cycle are left out, because their writes are complete and a
+fresh read is correct (R8).
+
+.. list-table:: Decision in stage B
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - equal digest in a live entry
+     - merge: the tag joins the waiters of the entry, no memory access
+   * - same home bucket as a live entry without a follower
+     - new probe in WAIT, recorded as the follower of that entry
+   * - otherwise
+     - new probe reads at once
+
+The live entries of one home bucket form a chain through their follower
+fields, and only the youngest has none. A new probe of the bucket therefore
+waits behind the youngest, and probes of one bucket run in arrival order. A
+waiting probe is released only by an explicit hand-off when its predecessor
+retires, never by watching an entry number that can be reused. A probe that
+hands off to a write-back entry passes its follower on with it.
+
+Entry state machines
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Probe entry
+   :header-rows: 1
+
+   * - State
+     - Leaves when
+   * - FREE
+     - allocated, to WAIT or ISSUE
+   * - WAIT
+     - released by its predecessor, to ISSUE
+   * - ISSUE
+     - its read wins the AR port, to READ
+   * - READ
+     - the control beat arrives: to ISSUE for the next chain bucket, to POST
+       on a result, to HANDOFF on a miss at the chain end
+   * - HANDOFF
+     - a write-back entry is free, to FREE
+   * - POST
+     - taken by the poster, to FREE
+
+The decision is made on the control beat (beat 7) with the digest compares of
+beats 0 to 5 and the locators of beats 6 and 7:
+
+.. list-table:: Bucket outcome
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - any beat not OKAY
+     - READ_ERROR
+   * - entry i equal and count above i
+     - DUPLICATE with locator i
+   * - miss, overflow address, chain below CHAIN_LIMIT
+     - read the next bucket
+   * - miss, chain at CHAIN_LIMIT, overflow address or full bucket
+     - CHAIN_ERROR, nothing taken or written
+   * - miss at the chain end, count below 3
+     - insert at entry ``count``
+   * - miss at the chain end, count 3
+     - spill
+
+.. list-table:: Write-back entry
+   :header-rows: 1
+
+   * - State
+     - Leaves when
+   * - FREE
+     - loaded by a hand-off, to POP for a spill or ISSUE for an insert
+   * - POP
+     - the free list gives a bucket, to ISSUE
+   * - ISSUE
+     - its write wins the AW port, to WRITE
+   * - WRITE
+     - B response: after an OKAY new-bucket write back to ISSUE for the link,
+       otherwise to POST (WRITE_ERROR on a response other than OKAY)
+   * - POST
+     - taken by the poster, to FREE
+
+The hand-off assigns LOCATOR_NEXT to the write-back entry and counts the
+register up, and a locator is used for one insert attempt only. Probe and
+write-back entries take merges and followers until they retire. A later probe
+of the bucket reads it only after the last write response of the entry ahead.
+
+Memory ports
+~~~~~~~~~~~~
+
+The read port registers one AR at a time, round-robin among probes in ISSUE.
+Each R beat is registered, compared in the next cycle with the matching half of
+the digest of the probe named by RID (eight 16-bit groups), and handed to that
+probe a cycle later with its equal bit. The compare thus runs as beats arrive,
+and bursts of different IDs may interleave. A beat counter per ID gives the beat
+number. ``m_axi_rready`` and ``m_axi_bready`` are high outside reset, and any
+read or write can take its response.
+
+The write port registers one AW at a time, round-robin among write-back entries
+in ISSUE, with AWID equal to the entry. An accepted AW queues its entry for the
+W channel, which builds the beats from the digest, locator and step of that
+entry. No W beat is presented before its AW.
+
+.. list-table:: Writes
+   :header-rows: 1
+
+   * - Step
+     - Address, length
+     - Beats and strobes
+   * - insert
+     - bucket, 8 beats
+     - digest beats of entry k, its locator lane in beat 6 or 7, the control
+       word with count + 1 in beat 7
+   * - new bucket
+     - free bucket, 8 beats
+     - all strobes: digest and locator in entry 0, count 1, everything else 0
+   * - link
+     - old bucket + 112, 1 beat
+     - bytes 8 to 15: count 3 and the address of the new bucket
+
+Posting order and free list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sd_index_post`` queues retiring entries in retire order, one probe and one
+write-back entry per cycle at most, in a 32-entry queue. It takes the oldest,
+frees the entry at once (it copies what it needs), posts the primary result in
+the next cycle and then one waiter per cycle, with NEW turned into DUPLICATE for
+waiters. Waiters are linked per tag in a 64 x 6 link RAM, which a merge writes
+(``link[tail] = new tag``) and the poster reads one link ahead. Results go to
+the record unit one per cycle and are always accepted.
+
+The free list is a FIFO of 32 bucket addresses (41 bits each) with its head in
+flops and one RAM fetch in flight. Write-back entries in POP take the head
+round-robin. An entry that finds the list empty waits, and reports FREE_EMPTY
+once however long it waits. A push from APB and a pop in the same cycle both
+happen.
+
+Record unit
+-----------
+
+``sd_record`` keeps the chunk table per tag in flops: kind, offset, length (the
+instance count for an ABORT node), reason, result, locator, the link to the
+next node of the stream, and the flags closed, result valid and dropped. The
+table takes two appends, two closes, a drop and a result in one cycle, which is
+why it is not a RAM. A close can land in the cycle of the append of its chunk
+(a short END chunk), and the flags it sets win over the clear that comes with
+the append. Digests go to a 64 x 256 one-port RAM by tag, written when the index
+accepts a digest. Each stream keeps the head and tail of its order list. The
+head is ready when it is a marker, a dropped chunk, or a closed chunk with its
+result.
+
+.. list-table:: Record pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - R
+     - event in the input registers, table written at the end of the cycle
+   * - R+1
+     - head ready bits computed and registered
+   * - R+2
+     - round-robin pick over ready streams, head popped
+   * - R+3
+     - table read by tag, a dropped node freed instead
+   * - R+4
+     - digest RAM read (a digest write wins and the read waits)
+   * - R+5
+     - record formatted into the prep buffer
+   * - R+6
+     - prep buffer to the output register
+   * - R+7 to R+14
+     - 8 beats on ``m_axis``, the tag freed after the last
+
+The prep buffer holds the next record while the current one is sent, and
+records leave back to back. The stream popped in the previous cycle is masked
+from the pick, because its ready bit is a cycle old. A dropped node that meets
+the last beat of a record frees its tag a cycle later. That cycle is always
+free, because records are eight cycles apart.
+
+Register file
+-------------
+
+``sd_regs`` is the APB4 slave. The setup phase registers the address decode and
+each check that depends only on the transfer. The access phase muxes flops onto
+``prdata`` and adds the live checks (idle for configuration writes, free list
+full for FREE_PUSH_HI) to ``pslverr``. The write lands on the edge that ends the
+access. ``pready`` is a register that is high from the first cycle after reset.
+A transfer whose setup phase fell in reset has a cleared decode and completes
+with PSLVERR.
+
+ABORT, RELEASE, LOCATOR_NEXT, FREE_PUSH_HI and GEAR_DATA_HI writes reach the
+units as one-cycle pulses in the cycle after the access phase. For ABORT and
+RELEASE that cycle is the abort cycle of the specification. The units see the
+configuration registers directly. STATUS.IDLE is the registered AND of the idle
+bits of all units and no open stream.
+
+Each counter is 64 bits with the carry into the high word registered, and the
+high word read includes a pending carry. Reading a LO word captures its HI
+word, which a HI read returns. IRQ_STATUS bits are set by event pulses from the
+index, and ``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
+
+Abort
+-----
+
+An abort is one pulse, ``reg_abort_valid`` with ``reg_abort_mask``, seen by all
+units in the same cycle (the abort cycle A). In that cycle each unit discards
+the work of the masked streams that it holds or receives. The loop output
+register counts as part of the loop, and a beat in ``lp_out`` in cycle A is
+discarded by its consumers. Work that left the loop before cycle A is kept, and
+those chunks complete normally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Action
+   * - A
+     - ingress
+     - buffer and merge entries lose their live bit, queue, residue and
+       pending count cleared, drop state set, beats taken in A discarded
+   * - A
+     - issue, context, loop
+     - no pick, front-end and loop valid bits cleared as beats move, context
+       row and history pointer reset
+   * - A
+     - staging
+     - ``lp_out`` beat not captured, the beat in S1 written normally, pending
+       count captured for the marker
+   * - A+1
+     - staging
+     - write pointer and reservation rewound, release set when no chunk is live
+   * - A+1
+     - dispatch
+     - open chunk dropped, tag reservations of the stream cleared (returned to
+       the total in A+2), slot of the open chunk killed (the builder at once,
+       the bank in A+2), ABORT marker queued
+   * - A+2 on
+     - dispatch
+     - one drop per cycle on ``dsp_drop``, the tag marked dropped if still in
+       the grant queue, then the ABORT marker on ``app1``
+   * - later
+     - record
+     - dropped node skipped and freed at the head, ABORT record after the
+       surviving chunks
+
+``dsp_hold`` keeps the stream from issuing from A+1 until its marker is
+appended. A marker needs five spare tags (the four of the tag room rule and one
+for itself) and a cycle without an END node on ``app1``. Up to four ABORT markers can
+wait per stream. The stream then stays in the drop state until RELEASE.
+
+Budgets
+-------
+
+The budgets follow from the pipelines above. Figures measured on the design
+are reported in the README, each with the make target that measured it.
+
+Throughput
+~~~~~~~~~~
+
+The SHA bank sets the rate at 16 slots x 64 bytes / 130 cycles = 7.88 bytes
+per cycle. The last block of a chunk carries on average half a block of data, which
+costs about 0.5 % at 8 KiB. A slot also idles for about fifteen cycles between
+chunks while the digest is taken and the first block of the next chunk is
+built. The bank stays above the target of 7.5 bytes per cycle, and the other
+stages have margin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Capacity
+   * - input port and ingress
+     - one beat per cycle, 8 bytes
+   * - issue and loop
+     - one beat per cycle, 8 bytes, with eight streams ready
+   * - SHA bank
+     - 7.88 bytes per cycle
+   * - block builder
+     - one block per five cycles, 12.8 bytes per cycle
+   * - index intake and poster
+     - one digest and one result per cycle
+   * - record port
+     - one record per 8 cycles
+
+The throughput traffic interleaves the sixteen streams with a random stream per
+beat. The measured rate is reported in the README.
+
+Single stream
+~~~~~~~~~~~~~
+
+One stream issues a beat in 8 cycles, 1 byte per cycle, and its rate is set by
+hashing. One slot hashes 64 bytes in 130 cycles. An 8 KiB chunk is 128 data
+blocks and a padding block, which gives 8192 / (129 x 130) = 0.488 bytes per
+cycle against the target of 0.48. The next chunk of the stream starts in a
+second slot as soon as its first block is staged, which hides the turnover
+between chunks. How far it runs ahead is bounded by the 4 KiB ring, because the
+release point follows the older chunk. The measured rate is reported in the
+README.
+
+Latency
+~~~~~~~
+
+The target is counted from the cycle a slot starts the block that holds the
+last byte of a chunk to the last beat of its record, with the first bucket
+hitting and 200 cycles from AR to the first R beat. One stream and a record
+sink that is always ready are assumed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - block with the last byte, load to the next load
+     - 130
+   * - padding-only block (56 to 63 bytes were left), load to the digest state
+     - 132
+   * - bank output, compare stages A and B, AR issue
+     - 5
+   * - memory, AR to the first R beat
+     - 200
+   * - remaining seven R beats
+     - 7
+   * - compare, retire, post
+     - 4
+   * - record table, pick, format, first beat
+     - 8
+   * - remaining seven record beats
+     - 7
+   * - total
+     - 493
+
+Without the padding block the block with the last byte is final, and the
+total is 363. The final-block rule makes the previous chunk of the stream start
+its final block first, and its record is normally out before this one is ready.
+The rest of the 600 cycles covers waits at the shared AR port, the bank output
+and the record port. The measured latency is reported in the README.
+
+Reads in flight
+~~~~~~~~~~~~~~~
+
+Sixteen probe entries give sixteen ARIDs. A probe holds its entry for about
+300 + 15 cycles at 300 cycles of latency. A chain bucket is a further read by
+the same entry, and chains do not change the count of reads outstanding. To
+keep sixteen reads in flight, digests must arrive about once in 20 cycles, far
+faster than the chunk rate. The figure is therefore a capacity of the engine,
+measured with digests driven back to back by the test ``index_inflight`` of
+``make unit-index``, with half the digests hitting. The measured mean is
+reported in the README.
+
+Misses leave their probe entry at the hand-off, and write latency does not hold
+probe entries. With all digests missing and writes as slow as reads, the
+write-back entries become the limit. They retire about one insert each per
+write latency, probes wait in HANDOFF, and reads in flight fall towards the
+number of write-back entries.
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Macro
+     - Count
+     - Bits
+   * - staging ring, 256 x 128, one-port
+     - ``fakeram_256x128``
+     - 16
+     - 512 Ki
+   * - ingress queue, 128 x 64, 1R1W
+     - ``fakeregfile_128x64``
+     - 1
+     - 8 Ki
+   * - Rabin history, 128 x 64, 1R1W (Rabin build)
+     - ``fakeregfile_128x64``
+     - 1
+     - 8 Ki
+   * - Gear table copy, 256 x 64, one-port (Gear build)
+     - ``fakeram_256x64``
+     - 8
+     - 128 Ki
+   * - record digests, 64 x 256, one-port
+     - ``fakeram7_64x256``
+     - 1
+     - 16 Ki
+   * - index waiter links, 64 x 6, 1R1W
+     - flops
+     - 1
+     - 384
+   * - index free list, 32 x 41, 1R1W
+     - flops
+     - 1
+     - 1,312
+
+The last two stay in flops because they are under 4,096 bits. The largest flop
+arrays sit outside the wrappers on purpose, because they are read or written on
+many ports at once: the SHA slots (about 1,570 bits each, 16 slots), the index
+entries with their digests, and the per-tag tables of dispatch and the record
+unit. The synthesized cell count and slack are reported in the README
+from ``make synth``.
 
 Unit interfaces
 ---------------
 
-The tables list every signal that crosses a unit boundary. All are registered
-at the producer unless marked combinational.
+The tables list the signals that cross a unit boundary. Signals marked
+combinational are decoded or muxed from registers in the producer's cycle, and
+all others come straight from a register.
 
-Ingress, issue and context to the loop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The front end presents a beat to stage 0 of the loop. Two cycles earlier it
-presents the beat's data alone, so that the Gear build can address the table
-copies of stages 0 and 1 two stages ahead.
+Ingress to issue and context
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -71,15 +1116,52 @@ copies of stages 0 and 1 two stages ahead.
    * - Signal
      - Width
      - Meaning
-   * - ``iss_la_valid``
-     - 1
-     - a beat will be in ``iss_*`` two cycles later
-   * - ``iss_la_data``
+   * - ``ing_queue_ready``
+     - 16
+     - per stream, the queue holds a beat (combinational)
+   * - ``ing_head_final``, ``ing_head_nbytes``
+     - 16, 16 x 4
+     - per stream, final flag and byte count of the queue head (combinational
+       from the side flags)
+   * - ``iss_rsv_valid``, ``iss_rsv_stream``
+     - 1, 4
+     - issue to ingress: pop the stream's head and read it from the queue RAM
+   * - ``ing_queue_rdata``
      - 64
-     - that beat's bytes, byte 0 in bits 7:0
+     - queue RAM read data, one cycle after ``iss_rsv_valid``
+   * - ``lp_out_valid``, ``lp_out_stream``, ``lp_out_final``
+     - 1, 4, 1
+     - loop to ingress: a final beat ends a pending instance
+   * - ``ing_idle``
+     - 1
+     - nothing buffered, merged, queued or pending (combinational)
+
+Issue to context and loop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front end presents the beat's data alone two cycles before the beat
+reaches stage 0, so that the Gear build can address the table copies of
+stages 0 and 1 two stages ahead, and the Rabin build can read the history.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``iss_la_valid``, ``iss_la_data``
+     - 1, 64
+     - F3: a beat will be in ``iss_*`` two cycles later, and its bytes
+   * - ``iss_stream_f3``, ``iss_final_f3``
+     - 4, 1
+     - F3: its stream (context row decode, history address) and final flag
+       (history pointer reset)
+   * - ``iss_valid_f4``, ``iss_stream_f4``
+     - 1, 4
+     - F4: context read and the ``lp_out`` forward
    * - ``iss_valid``
      - 1
-     - beat for stage 0 this cycle
+     - beat in stage 0 this cycle
    * - ``iss_stream``
      - 4
      - stream
@@ -94,31 +1176,20 @@ copies of stages 0 and 1 two stages ahead.
      - last beat of the stream instance
    * - ``iss_hash``
      - 64
-     - rolling state before byte 0 (Rabin uses bits 62:0)
+     - context: rolling state before byte 0 (Rabin uses bits 62:0)
    * - ``iss_count``
      - 17
-     - bytes of the open chunk before byte 0, 0 when no chunk is open
+     - context: bytes of the open chunk before byte 0, 0 when none is open
    * - ``iss_offset``
      - 48
-     - stream offset of byte 0
+     - context: stream offset of byte 0
    * - ``iss_outgoing``
      - 64
-     - Rabin: the bytes 64 positions before bytes 0 to 7, zero before the
-       stream start (the beat eight beats earlier)
-
-The context table is written from the loop output register (``lp_out_*``) one
-edge after ``lp_out_valid``. Stage 0 takes ``hash``, ``count`` and ``offset``
-from ``lp_out_*`` instead of ``iss_*`` when ``lp_out_valid`` is set and
-``lp_out_stream`` equals ``iss_stream`` (the beat issued right behind its
-predecessor). For every later case the front end forwards ``lp_out_*`` into its
-own pipeline registers in the cycle it is valid, so ``iss_*`` is current.
-
-The issue rule guarantees that a stream has at most one beat in the front end
-and at most one in the loop, and that a stream's next beat reaches stage 0 no
-earlier than the cycle after its previous beat has been in stage 7. The pick
-is five cycles ahead of stage 0, so a stream's next beat is usually in the
-front end while its previous one is still in the loop, which is why the front
-end forwards the write-back.
+     - context, Rabin: the bytes 64 positions before bytes 0 to 7, zero before
+       the stream start (the beat eight beats earlier)
+   * - ``front_idle``
+     - 1
+     - no beat in the front end and the ingress idle (combinational)
 
 Loop output
 ~~~~~~~~~~~
@@ -160,12 +1231,15 @@ Registered after stage 7. The state fields are the write-back of the context.
    * - ``lp_out_end``, ``lp_out_end_len``
      - 1, 17
      - final beat closes a non-empty chunk with reason END
+   * - ``lp_idle``, ``lp_busy``
+     - 1, 16
+     - no beat in the loop, and per stream a beat in some stage, for the
+       checker (combinational)
 
-At most one cut falls in a beat because MIN is at least 2048. A beat can open at
-most one chunk. When ``lp_out_cut`` and ``lp_out_open`` are both set, the open
-follows the cut (``open_pos = cut_pos + 1``). A final beat whose last chunk is
-empty (it ended on a cut, or the instance is empty) has ``lp_out_end`` clear
-and still produces an END marker.
+When ``lp_out_cut`` and ``lp_out_open`` are both set, the open follows the cut
+(``open_pos = cut_pos + 1``). A final beat whose last chunk is empty (it ended
+on a cut, or the instance is empty) has ``lp_out_end`` clear and still
+produces an END node.
 
 Issue to staging and dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -185,10 +1259,10 @@ Issue to staging and dispatch
        the previous cycle
    * - ``dsp_hold``
      - 16
-     - per stream, no issue (abort marker or drop still being processed)
+     - per stream, no issue (abort, drop or marker still being processed)
    * - ``iss_rsv_valid``
      - 1
-     - a beat was picked this cycle and reserves its space and tags
+     - a beat was picked in the previous cycle and reserves its space and tags
    * - ``iss_rsv_stream``
      - 4
      - its stream
@@ -198,14 +1272,52 @@ Issue to staging and dispatch
    * - ``iss_rsv_empty``
      - 1
      - it is a final beat of zero bytes (no ring space)
+   * - ``ing_inst_pending``
+     - 16 x 5
+     - ingress to staging: instances per stream accepted and not yet past the
+       loop, captured in the abort cycle for the ABORT record
 
-A beat reserves ring space in halves. A beat whose half starts a ring word
-needs a whole free word, because the ring write has no mask.
+Staging to dispatch
+~~~~~~~~~~~~~~~~~~~
+
+Both sit in ``sd_staging``. The table shows the nets between the rings and
+dispatch with its builder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``stg_s1_*``
+     - as ``lp_out_*``
+     - the beat in S1, with the loop output fields and ``stg_s1_ring``, the
+       ring byte position of its byte 0
+   * - ``stg_tok_valid``, ``stg_tok_mask``, ``stg_tok_count``
+     - 1, 16, 16 x 5
+     - abort token, one cycle after the abort, with the pending instance counts
+   * - ``stg_wr_byte``
+     - 16 x 13
+     - per stream, ring byte position of the write pointer
+   * - ``dsp_live``
+     - 16
+     - per stream, a chunk whose final block is not built (combinational)
+   * - ``dsp_rel_valid``, ``dsp_rel_stream``, ``dsp_rel_word``
+     - 1, 4, 9
+     - move the stream's release point to a word
+   * - ``dsp_rd_valid``, ``dsp_rd_stream``, ``dsp_rd_addr``
+     - 1, 4, 8
+     - builder ring read (combinational)
+   * - ``stg_rd_ready``
+     - 1
+     - the read is taken, low when the loop writes the same ring
+       (combinational)
+   * - ``stg_rd_data``
+     - 128
+     - ring word, one cycle after the read (combinational mux of the RAMs)
 
 Staging and dispatch to the SHA-256 bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Slot ``s`` is slot ``s % 2`` of engine ``s / 2``.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +1345,7 @@ Slot ``s`` is slot ``s % 2`` of engine ``s / 2``.
      - the chunk's tag
    * - ``sha_buf_empty``
      - 16
-     - the slot's block buffer is free; clears the cycle after a write
+     - the slot's block buffer is free, clears the cycle after a write
    * - ``sha_blk_start``
      - 16
      - pulse, the slot moved its buffer into the round pipeline
@@ -255,7 +1367,7 @@ SHA-256 bank to index and record
      - Meaning
    * - ``sha_dig_valid``, ``idx_dig_ready``
      - 1, 1
-     - handshake; the record unit also stores the digest on it
+     - handshake, the record unit also stores the digest on it
    * - ``sha_dig_tag``
      - 6
      - chunk tag
@@ -308,20 +1420,20 @@ cycle, port ``app0`` is appended before ``app1``. Drops come one per cycle.
      - tag, stream, ``SD_KIND_*``
    * - ``dsp_app*_offset``
      - 48
-     - chunk: stream offset of its first byte; END: instance length; ABORT:
+     - chunk: stream offset of its first byte, END: instance length, ABORT:
        offset after the last surviving chunk
    * - ``dsp_app*_count``
      - 8
      - ABORT: stream instances squashed, otherwise 0
    * - ``dsp_close0_valid``, ``dsp_close1_valid``
      - 1
-     - a chunk is closed
+     - a chunk is closed, by a cut on port 0 and by END on port 1
    * - ``dsp_close*_tag``, ``dsp_close*_len``, ``dsp_close*_reason``
      - 6, 17, 2
      - its tag, length and ``SD_REASON_*``
    * - ``dsp_drop_valid``, ``dsp_drop_tag``
      - 1, 6
-     - the tag of an aborted open chunk; its record is never sent
+     - the tag of an aborted open chunk, its record is never sent
    * - ``rec_free_valid``, ``rec_free_tag``
      - 1, 6
      - record to dispatch, the tag is free again
@@ -358,10 +1470,10 @@ Registers to the units
      - CHAIN_LIMIT
    * - ``reg_locator_we``, ``reg_locator_wdata``
      - 1, 64
-     - LOCATOR_NEXT write; ``idx_locator_next`` reads it back
+     - LOCATOR_NEXT write
    * - ``reg_free_push``, ``reg_free_addr``
      - 1, 48
-     - free-list push; ``idx_free_full`` and ``idx_free_level`` back
+     - free-list push
    * - ``reg_abort_valid``, ``reg_abort_mask``
      - 1, 16
      - ABORT write
@@ -369,8 +1481,40 @@ Registers to the units
      - 1, 16
      - RELEASE write
 
-Each unit returns an ``*_idle`` bit (nothing of any stream held) and its event
-pulses for the counters and interrupt status. ``ing_open`` (16) marks streams
-with an open instance, ``ing_drop`` (16) streams in the drop state, and
-``ing_inst_pending`` (16 x 5) the stream instances accepted but not yet past
-the loop, which the ABORT marker reports.
+Units to the registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``idx_locator_next``
+     - 64
+     - live LOCATOR_NEXT
+   * - ``idx_free_full``, ``idx_free_level``
+     - 1, 6
+     - free list full (combinational), and its level for FREE_LEVEL
+   * - ``blk_idle``
+     - 1
+     - AND of ``ing_idle``, ``front_idle``, ``lp_idle``, ``stg_idle``,
+       ``dsp_idle``, ``sha_idle``, ``idx_idle`` and ``rec_idle``
+       (combinational in ``sd_top``)
+   * - ``ing_open``, ``ing_drop``
+     - 16, 16
+     - STATUS.OPEN (combinational) and DROP
+   * - ``ing_cnt_bytes``
+     - 4
+     - kept bytes taken this cycle, for BYTES_IN
+   * - ``rec_evt_chunk``, ``rec_evt_new``, ``rec_evt_duplicate``,
+       ``rec_evt_error``, ``rec_evt_abort``
+     - 1 each
+     - a record of that kind or result has left
+   * - ``idx_evt_probe``, ``idx_evt_merged``, ``idx_evt_read``,
+       ``idx_evt_chain_read``, ``idx_evt_spill``
+     - 1 each
+     - counter events of the index
+   * - ``idx_evt_free_empty``, ``idx_evt_index_error``, ``idx_evt_chain_error``
+     - 1 each
+     - counter events that also set IRQ_STATUS bits
