@@ -52,9 +52,11 @@ case, and says so where none does yet.
      - A TLAST beat whose kept bytes and residue come to 9 to 15 needs two
        queue writes through one write port.
      - build fault, data loss
-     - Exactly 8 sets the final flag on the full beat. 9 to 15 is accepted
-       only with two entries free and holds TREADY low for the second write.
-     - TBD
+     - Exactly 8 sets the final flag on the full beat. With 9 to 15, the merge
+       stage holds the beat for a second cycle and writes the two queue
+       entries one after the other, each when its entry is free, while the
+       input buffer backs up to TREADY.
+     - ingress unit bench test tlast (every residue 0 to 7 with every kept count 0 to 8, queue full)
    * - R6
      - An abort squashes the slot but leaves the chunk tag in the order list
        and the bytes counted in the ring. The ABORT record and every later
@@ -69,7 +71,7 @@ case, and says so where none does yet.
      - serious, data loss
      - An abort drops only the open chunk, so the records of an aborted stream
        are a prefix of its chunks.
-     - TBD
+     - top-level test aborts (random aborts, prefix check of the aborted stream)
    * - R8
      - An equal or same-bucket digest arrives in the cycle an index entry
        retires. The waiter is never answered, gets a reused entry's locator, or
@@ -84,13 +86,13 @@ case, and says so where none does yet.
      - serious, wrong boundaries
      - CTRL.ENABLE resets to 0 and holds TREADY low. Configuration is written
        while ENABLE is clear and the block is idle.
-     - TBD
+     - ingress unit bench test enable (beat in the first cycle after reset waits for CTRL.ENABLE)
    * - R10
      - After an abort, the beat already presented at the port is taken as a
        new instance, and the next real stream on that TID is appended to it.
      - serious, wrong offsets
      - An abort puts the stream into a drop state until RELEASE.
-     - TBD
+     - ingress unit bench test drop (abort with the stream's beat stalled at the port)
    * - R11
      - C1 is cut with 4 KiB unhashed and C2 of 2 KiB hashes in a second slot.
        C2's record waits for C1 far beyond 600 cycles.
@@ -105,7 +107,7 @@ case, and says so where none does yet.
      - serious if synthesis confirms
      - The table address is issued two stages ahead and the word is registered
        before the add.
-     - TBD
+     - make synth (no loop stage among the failing paths) and a synthesis of sd_loop alone, Gear stage add 1109 ps of the 1739 ps period
    * - R13
      - Random data mostly misses. Entries held through their write response
        keep only 8 to 12 reads outstanding.

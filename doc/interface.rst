@@ -244,11 +244,12 @@ only on the byte sequence of each instance, never on how it was split into
 beats, which lanes were kept, or how streams were interleaved.
 
 ``s_axis_tready`` is low while CTRL.ENABLE is clear. While it is set,
-``s_axis_tready`` can also fall for the stream of the beat presented, when that
-stream's input queue has no room. Because AXI4-Stream cannot reorder, such a beat
-blocks the port for every stream until its queue drains. TREADY may depend on
-TID, TKEEP and TLAST of the beat being presented. Each stream can absorb bursts
-of up to 8 beats while it waits for the chunker.
+Accepted beats pass through an input buffer of two beats. When the stream of
+the beat at the head of that buffer has no room in its queue, the buffer fills
+and ``s_axis_tready`` falls. Because AXI4-Stream cannot reorder, such a beat
+blocks the port for every stream until its queue drains. TREADY does not depend
+on the beat being presented. Each stream can absorb bursts of up to 8 beats
+while it waits for the chunker.
 
 Clearing CTRL.ENABLE stops input. Work already accepted drains normally.
 
@@ -729,8 +730,8 @@ Interrupts
      - a spill finds the free list empty
 
 A bit stays set until software writes 1 to it. When an event sets a bit in the
-cycle that software clears it, the bit stays set. ``irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+cycle that software clears it, the bit stays set. ``irq`` is a register that
+follows ``IRQ_STATUS & IRQ_ENABLE`` being non-zero one cycle later.
 
 Abort and release
 -----------------
@@ -743,7 +744,9 @@ complete normally and keep their records. The records of an aborted instance
 are therefore a prefix of its chunks, followed by one ABORT record.
 
 Exactly one ABORT record is sent for each stream bit written, also when the
-stream had no open instance. Its count field gives the number of stream
+stream had no open instance. Up to four ABORT records of one stream can wait for
+a chunk tag. Software must not write a stream's ABORT bit again while four of
+its ABORT records are still outstanding. Its count field gives the number of stream
 instances that were squashed. It is 1 in the usual case, 0 when nothing was
 open, and 2 or more when an earlier instance had been accepted up to its TLAST
 but its last beats were still queued, so that its tail and its END record were
