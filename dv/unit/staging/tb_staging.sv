@@ -1094,6 +1094,7 @@ module tb_staging;
       end
       // sixteen rings kept full, chunk starts at every byte offset of a word
       "staging_offsets": begin
+        sha_round = 300;
         for (int s = 0; s < NS; s++) begin
           int sizes[$];
           for (int i = 0; i < 12; i++)
