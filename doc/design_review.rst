@@ -23,14 +23,14 @@ case, and says so where none does yet.
      - serious, wrong digest
      - Ring space is released only up to the read position of the oldest live
        chunk of the stream.
-     - TBD
+     - staging unit bench test ring_full (block bytes checked against the bench's copy of each chunk)
    * - R2
      - The oldest unread byte is in the upper half of a ring word. An 8-byte
        room test passes and the full-word write (no write mask) overwrites it.
      - serious, wrong digest
      - Room is counted in whole 16-byte words and release is rounded down to a
        word.
-     - TBD
+     - staging unit bench test offsets (chunk starts at every byte offset with rings full)
    * - R3
      - Two tiny files on one stream close before either chunk has a slot. One
        close position per stream keeps only the second, and the first file
@@ -39,7 +39,7 @@ case, and says so where none does yet.
      - Chunk tags are allocated when a chunk opens, and each tag holds its own
        close position, so closes cannot overwrite each other. Tags are
        reserved at issue.
-     - TBD
+     - staging unit bench test tiny_files
    * - R4
      - Files ending in short or empty final beats. Padding without releasing
        leaks ring space until the stream never gets room and the shared port
@@ -47,7 +47,7 @@ case, and says so where none does yet.
      - serious, hang
      - A final beat of 1 to 7 bytes is padded to a half word and released with
        its chunk. A final beat of zero bytes takes no ring space.
-     - TBD
+     - staging unit bench test small_files (600 files, every final-beat length 0 to 8)
    * - R5
      - A TLAST beat whose kept bytes and residue come to 9 to 15 needs two
        queue writes through one write port.
@@ -64,7 +64,7 @@ case, and says so where none does yet.
      - serious, hang
      - The abort marks the open chunk's tag dropped and rewinds the ring write
        pointer and reservation.
-     - TBD
+     - staging unit bench tests abort_slot, abort_fifo and abort_reuse; top-level test aborts
    * - R7
      - C1 is cut at MAX with 4 KiB unhashed and C2 is short and already at the
        index. An abort that squashes C1 but keeps C2 leaves a hole.
@@ -134,7 +134,7 @@ case, and says so where none does yet.
      - The rewound pointer is rounded up to a whole word. When no closed chunk
        remains unread, the write and release pointers are set to the same word
        boundary.
-     - TBD
+     - staging unit bench test abort_rewind (closed chunk unread while the open chunk straddles a ring word)
    * - S3
      - An entry is inserted, its NEW record is lost in a reset, and the same
        data sent again is reported DUPLICATE of a chunk the host never stored.
