@@ -1,5 +1,9 @@
 // Bound assertions for the index engine
-module sd_index_checker (
+module sd_index_checker #(
+    parameter int PROBES = 16,
+    parameter int WBS = 16,
+    parameter int ENTRIES = PROBES + WBS
+) (
     input logic              clk,
     input logic              rst_n,
     input logic              sha_dig_valid,
@@ -31,24 +35,27 @@ module sd_index_checker (
     input logic              m_axi_bvalid,
     input logic              m_axi_bready,
     input logic [       5:0] reg_bucket_bits,
+    input logic              reg_locator_we,
+    input logic [      63:0] reg_locator_wdata,
+    input logic [      63:0] idx_locator_next,
     input logic              reg_free_push,
     input logic              idx_free_full,
     input logic [       5:0] idx_free_level,
     input logic              idx_idle,
     // table state
-    input logic [      23:0] entry_live,
-    input logic [      23:0] entry_retire,
-    input logic [      23:0] entry_follower,
-    input logic [  24*4-1:0] entry_follower_probe,
-    input logic [24*256-1:0] entry_digest,
-    input logic [      15:0] probe_free,
-    input logic [      15:0] probe_read_request,
-    input logic [       7:0] wb_free,
+    input logic [       ENTRIES-1:0] entry_live,
+    input logic [       ENTRIES-1:0] entry_retire,
+    input logic [       ENTRIES-1:0] entry_follower,
+    input logic [   ENTRIES*4-1:0] entry_follower_probe,
+    input logic [ENTRIES*256-1:0] entry_digest,
+    input logic [        PROBES-1:0] probe_free,
+    input logic [        PROBES-1:0] probe_read_request,
+    input logic [           WBS-1:0] wb_free,
     input logic              valid_a,
     input logic              valid_b,
-    input logic [      23:0] merge_into,
-    input logic [      23:0] equal_b,
-    input logic [      23:0] same_b,
+    input logic [       ENTRIES-1:0] merge_into,
+    input logic [       ENTRIES-1:0] equal_b,
+    input logic [       ENTRIES-1:0] same_b,
     input logic              alloc,
     input logic              handoff,
     input logic              pop,
@@ -56,8 +63,10 @@ module sd_index_checker (
     input logic [       4:0] credit
 );
 
-  localparam int ENTRIES = 24;
-  localparam int PROBES = 16;
+  // An asynchronous reset that is low from time zero has no edge in
+  // simulation, so the flops only take their reset value at the first clock.
+  bit powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
 
   // AXI handshakes hold until taken
   property hold_ar;
@@ -87,7 +96,7 @@ module sd_index_checker (
 
   // nothing offered or accepted in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid &&
+  assert property (@(posedge clk) !rst_n && powered_q |-> !m_axi_arvalid && !m_axi_awvalid &&
                                   !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
                                   !idx_dig_ready && !idx_res_valid);
 
@@ -123,10 +132,10 @@ module sd_index_checker (
                                 m_axi_rlast == (read_beats[m_axi_rid] == 3'd7));
 
   // writes: IDs of write-back entries, W only behind its AW, one write per ID
-  logic [3:0] aw_ahead;
+  logic [4:0] aw_ahead;
   logic       w_in_burst;
   logic [3:0] w_beats;
-  logic [7:0] write_open;
+  logic [WBS-1:0] write_open;
   logic [7:0] aw_lengths [$];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,18 +146,18 @@ module sd_index_checker (
       write_open <= '0;
       aw_lengths.delete();
     end else begin
-      aw_ahead <= aw_ahead + 4'(m_axi_awvalid && m_axi_awready) -
-                  4'(m_axi_wvalid && m_axi_wready && !w_in_burst);
+      aw_ahead <= aw_ahead + 5'(m_axi_awvalid && m_axi_awready) -
+                  5'(m_axi_wvalid && m_axi_wready && !w_in_burst);
       if (m_axi_awvalid && m_axi_awready) begin
         aw_lengths.push_back(m_axi_awlen);
-        write_open[m_axi_awid[2:0]] <= 1'b1;
+        write_open[m_axi_awid] <= 1'b1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
         w_in_burst <= !m_axi_wlast;
         w_beats    <= m_axi_wlast ? 4'd0 : w_beats + 4'd1;
         if (m_axi_wlast && aw_lengths.size() != 0) void'(aw_lengths.pop_front());
       end
-      if (m_axi_bvalid && m_axi_bready) write_open[m_axi_bid[2:0]] <= 1'b0;
+      if (m_axi_bvalid && m_axi_bready) write_open[m_axi_bid] <= 1'b0;
     end
   end
 
@@ -156,23 +165,24 @@ module sd_index_checker (
   assign w_length = aw_lengths.size() != 0 ? aw_lengths[0] : 8'hFF;
 
   a_write_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid[3] == 1'b0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> int'(m_axi_awid) < WBS);
   a_write_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                    m_axi_awvalid && m_axi_awready |-> !write_open[m_axi_awid[2:0]]);
+                                    m_axi_awvalid && m_axi_awready |-> !write_open[m_axi_awid]);
   a_write_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   m_axi_awvalid |-> (m_axi_awlen == 8'd7 && m_axi_awaddr[6:0] == 7'd0) ||
                                                     (m_axi_awlen == 8'd0 && m_axi_awaddr[6:0] == 7'd112));
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                 m_axi_wvalid && !w_in_burst |-> aw_ahead != 4'd0);
+                                 m_axi_wvalid && !w_in_burst |-> aw_ahead != 5'd0);
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n)
                              m_axi_wvalid |-> m_axi_wlast == ({4'd0, w_beats} == w_length));
   a_b_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-                              m_axi_bvalid && m_axi_bready |-> write_open[m_axi_bid[2:0]]);
+                              m_axi_bvalid && m_axi_bready |-> int'(m_axi_bid) < WBS &&
+                                                               write_open[m_axi_bid]);
 
   // every accepted digest gets exactly one result
   logic [63:0] tag_open;
@@ -205,7 +215,7 @@ module sd_index_checker (
   logic        head_twice;
   logic        follower_bad;
   logic        waiting_reads;
-  logic [15:0] followed;
+  logic [PROBES-1:0] followed;
 
   function automatic logic [31:0] key_of(input int e);
     logic [255:0] d;
@@ -265,6 +275,18 @@ module sd_index_checker (
       probe_free
   ) - int'(valid_a) - int'(valid_b));
 
+  // locator: one step per hand-off, a register write wins
+  a_locator_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                     reg_locator_we |=> idx_locator_next == $past(reg_locator_wdata));
+  a_locator_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                    !reg_locator_we && handoff |=>
+                                    idx_locator_next == $past(idx_locator_next) + 64'd1);
+  a_locator_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                    !reg_locator_we && !handoff |=> $stable(idx_locator_next));
+
   // free list
   a_free_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) reg_free_push |-> !idx_free_full);
@@ -281,11 +303,14 @@ module sd_index_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
                                    valid_b && |(entry_live & entry_retire & same_b & ~equal_b));
   c_merge_handoff :
-  cover property (@(posedge clk) disable iff (!rst_n) handoff && |merge_into[15:0]);
+  cover property (@(posedge clk) disable iff (!rst_n) handoff && |merge_into[PROBES-1:0]);
 
 endmodule
 
-bind sd_index sd_index_checker u_sd_index_checker (
+bind sd_index sd_index_checker #(
+    .PROBES(PROBES),
+    .WBS   (WBS)
+) u_sd_index_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .sha_dig_valid       (sha_dig_valid),
@@ -317,6 +342,9 @@ bind sd_index sd_index_checker u_sd_index_checker (
     .m_axi_bvalid        (m_axi_bvalid),
     .m_axi_bready        (m_axi_bready),
     .reg_bucket_bits     (reg_bucket_bits),
+    .reg_locator_we      (reg_locator_we),
+    .reg_locator_wdata   (reg_locator_wdata),
+    .idx_locator_next    (idx_locator_next),
     .reg_free_push       (reg_free_push),
     .idx_free_full       (idx_free_full),
     .idx_free_level      (idx_free_level),

@@ -27,12 +27,17 @@ module sd_ingress_checker (
     input logic        ing_idle
 );
 
+  // An asynchronous reset that is low from time zero has no edge in
+  // simulation, so the flops only take their reset value at the first clock.
+  bit powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   localparam logic [3:0] QUEUE_FULL = 4'd8;
   localparam logic [4:0] PENDING_MAX = 5'd31;
 
   // port
   a_no_tready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  assert property (@(posedge clk) !rst_n && powered_q |-> !s_axis_tready)
   else $error("tready high in reset");
 
   a_no_tready_disabled :

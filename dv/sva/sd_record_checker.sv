@@ -40,6 +40,11 @@ module sd_record_checker (
     input logic       prep_valid
 );
 
+  // An asynchronous reset that is low from time zero has no edge in
+  // simulation, so the flops only take their reset value at the first clock.
+  bit powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   localparam int NUM_TAGS = 64;
   localparam int NUM_STREAMS = 16;
   localparam logic [1:0] KIND_CHUNK = 2'd0;
@@ -59,7 +64,7 @@ module sd_record_checker (
   assert property (p_hold);
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid && !rec_free_valid);
+  assert property (@(posedge clk) !rst_n && powered_q |-> !m_axis_tvalid && !rec_free_valid);
 
   a_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,6 +32,11 @@ module sd_regs_checker (
     input logic [2:0] irq_enable
 );
 
+  // An asynchronous reset that is low from time zero has no edge in
+  // simulation, so the flops only take their reset value at the first clock.
+  bit powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   wire [271:0] config_bus = {
     reg_min_size,
     reg_avg_size,
@@ -45,7 +50,7 @@ module sd_regs_checker (
 
   // APB4 slave
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !irq);
+  assert property (@(posedge clk) !rst_n && powered_q |-> !pready && !irq);
   a_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && psel && penable |-> pready);
   a_err_in_access :

@@ -20,6 +20,11 @@ module sd_sha_checker (
     sha_engine_dig_valid,
     sha_engine_dig_take
 );
+
+  // An asynchronous reset that is low from time zero has no edge in
+  // simulation, so the flops only take their reset value at the first clock.
+  bit powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
   `include "sd_params.vh"
 
   // Block to block in one slot: 64 rounds at two cycles each plus one
@@ -258,7 +263,7 @@ module sd_sha_checker (
 
   // nothing valid in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !sha_dig_valid && sha_blk_start == '0 &&
+  assert property (@(posedge clk) !rst_n && powered_q |-> !sha_dig_valid && sha_blk_start == '0 &&
       sha_slot_done == '0 && sha_buf_empty == '0)
   else fail("output active in reset");
 
