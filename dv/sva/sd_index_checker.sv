@@ -4,63 +4,63 @@ module sd_index_checker #(
     parameter int WBS = 16,
     parameter int ENTRIES = PROBES + WBS
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              sha_dig_valid,
-    input logic [       5:0] sha_dig_tag,
-    input logic              idx_dig_ready,
-    input logic              idx_res_valid,
-    input logic [       5:0] idx_res_tag,
-    input logic [       2:0] idx_res_result,
-    input logic [      47:0] m_axi_araddr,
-    input logic [       3:0] m_axi_arid,
-    input logic [       7:0] m_axi_arlen,
-    input logic              m_axi_arvalid,
-    input logic              m_axi_arready,
-    input logic [       3:0] m_axi_rid,
-    input logic              m_axi_rlast,
-    input logic              m_axi_rvalid,
-    input logic              m_axi_rready,
-    input logic [      47:0] m_axi_awaddr,
-    input logic [       3:0] m_axi_awid,
-    input logic [       7:0] m_axi_awlen,
-    input logic              m_axi_awvalid,
-    input logic              m_axi_awready,
-    input logic [     127:0] m_axi_wdata,
-    input logic [      15:0] m_axi_wstrb,
-    input logic              m_axi_wlast,
-    input logic              m_axi_wvalid,
-    input logic              m_axi_wready,
-    input logic [       3:0] m_axi_bid,
-    input logic              m_axi_bvalid,
-    input logic              m_axi_bready,
-    input logic [       5:0] reg_bucket_bits,
-    input logic              reg_locator_we,
-    input logic [      63:0] reg_locator_wdata,
-    input logic [      63:0] idx_locator_next,
-    input logic              reg_free_push,
-    input logic              idx_free_full,
-    input logic [       5:0] idx_free_level,
-    input logic              idx_idle,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sha_dig_valid,
+    input logic [            5:0] sha_dig_tag,
+    input logic                   idx_dig_ready,
+    input logic                   idx_res_valid,
+    input logic [            5:0] idx_res_tag,
+    input logic [            2:0] idx_res_result,
+    input logic [           47:0] m_axi_araddr,
+    input logic [            3:0] m_axi_arid,
+    input logic [            7:0] m_axi_arlen,
+    input logic                   m_axi_arvalid,
+    input logic                   m_axi_arready,
+    input logic [            3:0] m_axi_rid,
+    input logic                   m_axi_rlast,
+    input logic                   m_axi_rvalid,
+    input logic                   m_axi_rready,
+    input logic [           47:0] m_axi_awaddr,
+    input logic [            3:0] m_axi_awid,
+    input logic [            7:0] m_axi_awlen,
+    input logic                   m_axi_awvalid,
+    input logic                   m_axi_awready,
+    input logic [          127:0] m_axi_wdata,
+    input logic [           15:0] m_axi_wstrb,
+    input logic                   m_axi_wlast,
+    input logic                   m_axi_wvalid,
+    input logic                   m_axi_wready,
+    input logic [            3:0] m_axi_bid,
+    input logic                   m_axi_bvalid,
+    input logic                   m_axi_bready,
+    input logic [            5:0] reg_bucket_bits,
+    input logic                   reg_locator_we,
+    input logic [           63:0] reg_locator_wdata,
+    input logic [           63:0] idx_locator_next,
+    input logic                   reg_free_push,
+    input logic                   idx_free_full,
+    input logic [            5:0] idx_free_level,
+    input logic                   idx_idle,
     // table state
-    input logic [       ENTRIES-1:0] entry_live,
-    input logic [       ENTRIES-1:0] entry_retire,
-    input logic [       ENTRIES-1:0] entry_follower,
-    input logic [   ENTRIES*4-1:0] entry_follower_probe,
+    input logic [    ENTRIES-1:0] entry_live,
+    input logic [    ENTRIES-1:0] entry_retire,
+    input logic [    ENTRIES-1:0] entry_follower,
+    input logic [  ENTRIES*4-1:0] entry_follower_probe,
     input logic [ENTRIES*256-1:0] entry_digest,
-    input logic [        PROBES-1:0] probe_free,
-    input logic [        PROBES-1:0] probe_read_request,
-    input logic [           WBS-1:0] wb_free,
-    input logic              valid_a,
-    input logic              valid_b,
-    input logic [       ENTRIES-1:0] merge_into,
-    input logic [       ENTRIES-1:0] equal_b,
-    input logic [       ENTRIES-1:0] same_b,
-    input logic              alloc,
-    input logic              handoff,
-    input logic              pop,
-    input logic              free_head_valid,
-    input logic [       4:0] credit
+    input logic [     PROBES-1:0] probe_free,
+    input logic [     PROBES-1:0] probe_read_request,
+    input logic [        WBS-1:0] wb_free,
+    input logic                   valid_a,
+    input logic                   valid_b,
+    input logic [    ENTRIES-1:0] merge_into,
+    input logic [    ENTRIES-1:0] equal_b,
+    input logic [    ENTRIES-1:0] same_b,
+    input logic                   alloc,
+    input logic                   handoff,
+    input logic                   pop,
+    input logic                   free_head_valid,
+    input logic [            4:0] credit
 );
 
   // An asynchronous reset that is low from time zero has no edge in
@@ -132,11 +132,11 @@ module sd_index_checker #(
                                 m_axi_rlast == (read_beats[m_axi_rid] == 3'd7));
 
   // writes: IDs of write-back entries, W only behind its AW, one write per ID
-  logic [4:0] aw_ahead;
-  logic       w_in_burst;
-  logic [3:0] w_beats;
+  logic [    4:0] aw_ahead;
+  logic           w_in_burst;
+  logic [    3:0] w_beats;
   logic [WBS-1:0] write_open;
-  logic [7:0] aw_lengths [$];
+  logic [    7:0] aw_lengths [$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,11 +210,11 @@ module sd_index_checker #(
                                sha_dig_valid && !idx_dig_ready |=> sha_dig_valid);
 
   // table invariants
-  logic [31:0] key_mask;
-  logic        digest_twice;
-  logic        head_twice;
-  logic        follower_bad;
-  logic        waiting_reads;
+  logic [      31:0] key_mask;
+  logic              digest_twice;
+  logic              head_twice;
+  logic              follower_bad;
+  logic              waiting_reads;
   logic [PROBES-1:0] followed;
 
   function automatic logic [31:0] key_of(input int e);
@@ -276,16 +276,16 @@ module sd_index_checker #(
   ) - int'(valid_a) - int'(valid_b));
 
   // locator: one step per hand-off, a register write wins
-  a_locator_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                                     reg_locator_we |=> idx_locator_next == $past(reg_locator_wdata));
-  a_locator_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                                    !reg_locator_we && handoff |=>
-                                    idx_locator_next == $past(idx_locator_next) + 64'd1);
-  a_locator_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                                    !reg_locator_we && !handoff |=> $stable(idx_locator_next));
+  logic [63:0] locator_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) locator_expect <= '0;
+    else if (reg_locator_we) locator_expect <= reg_locator_wdata;
+    else locator_expect <= idx_locator_next + 64'(handoff);
+  end
+
+  a_locator_next :
+  assert property (@(posedge clk) disable iff (!rst_n) idx_locator_next == locator_expect);
 
   // free list
   a_free_push_room :

@@ -80,8 +80,11 @@ module sd_index (
   localparam integer PROBES = SD_PROBE_ENTRIES;
   localparam integer WBS = SD_WB_ENTRIES;
   localparam integer ENTRIES = PROBES + WBS;
+  localparam integer ID_W = SD_AXI_ID_W;
   localparam integer BUCKET_W = SD_AXI_ADDR_W - 7;
   localparam [4:0] CREDITS = PROBES[4:0];
+  localparam [PROBES-1:0] PROBE_ONE = {{(PROBES - 1) {1'b0}}, 1'b1};
+  localparam [WBS-1:0] WB_ONE = {{(WBS - 1) {1'b0}}, 1'b1};
 
   integer p;
   integer w;
@@ -161,7 +164,9 @@ module sd_index (
   wire                ahead_same_b;
   wire                match_busy;
 
-  sd_index_match u_match (
+  sd_index_match #(
+      .ENTRIES(ENTRIES)
+  ) u_match (
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_bucket_bits    (reg_bucket_bits),
@@ -189,7 +194,7 @@ module sd_index (
   reg [        3:0] alloc_last_probe_q;
   reg               handoff_last_q;
   reg [        3:0] handoff_last_probe_q;
-  reg [        2:0] handoff_last_wb_q;
+  reg [   ID_W-1:0] handoff_last_wb_q;
   reg [ENTRIES-1:0] equal_b;
   reg [ENTRIES-1:0] same_b;
 
@@ -203,7 +208,7 @@ module sd_index (
       end
     end
     for (w = 0; w < WBS; w = w + 1) begin
-      if (handoff_last_q && handoff_last_wb_q == w[2:0]) begin
+      if (handoff_last_q && handoff_last_wb_q == w[ID_W-1:0]) begin
         equal_b[PROBES+w] = equal_raw_b[{1'b0, handoff_last_probe_q}];
         same_b[PROBES+w]  = same_raw_b[{1'b0, handoff_last_probe_q}];
       end
@@ -228,12 +233,12 @@ module sd_index (
   assign follow_after = {ENTRIES{valid_b && !merge}} & candidate & same_b & ~entry_follower;
   assign alloc        = valid_b && !merge;
   assign alloc_wait   = |follow_after;
-  assign alloc_probe  = {PROBES{alloc}} & probe_free & (~probe_free + 16'd1);
+  assign alloc_probe  = {PROBES{alloc}} & probe_free & (~probe_free + PROBE_ONE);
 
   always @(*) begin
     alloc_index = 4'd0;
     for (p = 0; p < PROBES; p = p + 1) begin
-      if (probe_free[p] && !(|(probe_free & ((16'd1 << p) - 16'd1)))) begin
+      if (probe_free[p] && !(|(probe_free & ((PROBE_ONE << p) - PROBE_ONE)))) begin
         alloc_index = p[3:0];
       end
     end
@@ -257,7 +262,7 @@ module sd_index (
     release_probe = {PROBES{1'b0}};
     for (p = 0; p < ENTRIES; p = p + 1) begin
       if (entry_retire[p] && entry_follower[p]) begin
-        release_probe = release_probe | (16'd1 << entry_follower_probe[p*4+:4]);
+        release_probe = release_probe | (PROBE_ONE << entry_follower_probe[p*4+:4]);
       end
     end
   end
@@ -267,7 +272,7 @@ module sd_index (
   wire                handoff;
   wire [     WBS-1:0] handoff_wb;
   reg  [         3:0] handoff_probe_index;
-  reg  [         2:0] handoff_wb_index;
+  reg  [    ID_W-1:0] handoff_wb_index;
   reg  [       255:0] handoff_digest;
   reg  [         5:0] handoff_tag;
   reg  [BUCKET_W-1:0] handoff_bucket;
@@ -280,10 +285,9 @@ module sd_index (
   reg  [         3:0] handoff_follower_probe;
   reg                 handoff_append;
   reg                 handoff_follow;
-  reg  [        63:0] locator_q;
 
   assign handoff    = |probe_handoff_request && |wb_free;
-  assign handoff_wb = {WBS{handoff}} & wb_free & (~wb_free + 8'd1);
+  assign handoff_wb = {WBS{handoff}} & wb_free & (~wb_free + WB_ONE);
 
   sd_index_rr #(
       .WIDTH(PROBES)
@@ -328,10 +332,10 @@ module sd_index (
         handoff_follow         = handoff_follow | follow_after[p];
       end
     end
-    handoff_wb_index = 3'd0;
+    handoff_wb_index = {ID_W{1'b0}};
     for (w = 0; w < WBS; w = w + 1) begin
       if (handoff_wb[w]) begin
-        handoff_wb_index = handoff_wb_index | w[2:0];
+        handoff_wb_index = handoff_wb_index | w[ID_W-1:0];
       end
     end
   end
@@ -353,14 +357,35 @@ module sd_index (
   end
 
   // locator counter
+  // Both sums are taken from last cycle's locator, so the hand-off decision
+  // only picks between registers and never drives a carry chain. The second
+  // sum covers a hand-off in each of two cycles in a row.
+  reg [63:0] locator_q;
+  reg [63:0] locator_plus_one_q;
+  reg [63:0] locator_plus_two_q;
+  reg        locator_stepped_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locator_q <= 64'd0;
-    end else if (reg_locator_we) begin
-      locator_q <= reg_locator_wdata;
-    end else if (handoff) begin
-      locator_q <= locator_q + 64'd1;
+      locator_q          <= 64'd0;
+      locator_plus_one_q <= 64'd1;
+      locator_stepped_q  <= 1'b0;
+    end else begin
+      locator_stepped_q <= handoff && !reg_locator_we;
+      if (reg_locator_we) begin
+        locator_q          <= reg_locator_wdata;
+        locator_plus_one_q <= reg_locator_wdata + 64'd1;
+      end else begin
+        if (handoff) begin
+          locator_q <= locator_stepped_q ? locator_plus_two_q : locator_plus_one_q;
+        end
+        locator_plus_one_q <= locator_q + 64'd1;
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    locator_plus_two_q <= locator_q + 64'd2;
   end
 
   assign idx_locator_next = locator_q;
@@ -413,7 +438,7 @@ module sd_index (
 
   // retired entries to the poster
   wire               response;
-  wire [        2:0] response_wb;
+  wire [   ID_W-1:0] response_wb;
   wire               response_error;
   wire               wr_busy;
 
@@ -422,7 +447,10 @@ module sd_index (
   wire               post_evt_index_error;
   wire               post_evt_chain_error;
 
-  sd_index_post u_post (
+  sd_index_post #(
+      .PROBES(PROBES),
+      .WBS   (WBS)
+  ) u_post (
       .clk                 (clk),
       .rst_n               (rst_n),
       .post_probe_retire   (|probe_retire),
@@ -505,7 +533,7 @@ module sd_index (
   wire [     WBS-1:0] empty_report;
 
   assign pop          = free_head_valid && |wb_pop_request;
-  assign empty_report = {WBS{free_empty}} & wb_empty_request & (~wb_empty_request + 8'd1);
+  assign empty_report = {WBS{free_empty}} & wb_empty_request & (~wb_empty_request + WB_ONE);
 
   sd_index_rr #(
       .WIDTH(WBS)
@@ -533,8 +561,9 @@ module sd_index (
   // write port
   wire [WBS-1:0] write_issue;
 
-
-  sd_index_wr u_wr (
+  sd_index_wr #(
+      .WBS(WBS)
+  ) u_wr (
       .clk              (clk),
       .rst_n            (rst_n),
       .wr_request       (wb_write_request),

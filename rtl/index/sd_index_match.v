@@ -6,35 +6,36 @@
 // the groups to one equal bit per entry and adds the bucket offset to the
 // index base. The caller corrects the result for entries written between the
 // two stages.
-module sd_index_match (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire [       5:0] cfg_bucket_bits,
+module sd_index_match #(
+    parameter integer ENTRIES = 32
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [            5:0] cfg_bucket_bits,
     // Bits 6:0 are zero, the register refuses anything else.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      47:0] cfg_index_base,
+    input  wire [           47:0] cfg_index_base,
     /* verilator lint_on UNUSEDSIGNAL */
     // accepted digest
-    input  wire              match_in_valid,
-    input  wire [       5:0] match_in_tag,
-    input  wire [     255:0] match_in_digest,
+    input  wire                   match_in_valid,
+    input  wire [            5:0] match_in_tag,
+    input  wire [          255:0] match_in_digest,
     // stored digests, probes first
-    input  wire [24*256-1:0] match_entry_digest,
+    input  wire [ENTRIES*256-1:0] match_entry_digest,
     // stage B
-    output wire              match_valid_b,
-    output wire [       5:0] match_tag_b,
-    output wire [     255:0] match_digest_b,
-    output wire [      40:0] match_bucket_b,
-    output wire [      23:0] match_equal_b,
-    output wire [      23:0] match_same_b,
-    output wire              match_ahead_equal_b,
-    output wire              match_ahead_same_b,
-    output wire              match_busy
+    output wire                   match_valid_b,
+    output wire [            5:0] match_tag_b,
+    output wire [          255:0] match_digest_b,
+    output wire [           40:0] match_bucket_b,
+    output wire [    ENTRIES-1:0] match_equal_b,
+    output wire [    ENTRIES-1:0] match_same_b,
+    output wire                   match_ahead_equal_b,
+    output wire                   match_ahead_same_b,
+    output wire                   match_busy
 );
 
   `include "sd_params.vh"
 
-  localparam integer ENTRIES = SD_PROBE_ENTRIES + SD_WB_ENTRIES;
   localparam integer GROUPS = 16;
   localparam integer GROUP_W = 16;
   localparam integer KEY_W = 32;

@@ -5,64 +5,69 @@
 // primary result in the next cycle and then each waiter one per cycle through
 // the per-tag link RAM, with NEW turned into DUPLICATE for waiters. The entry
 // is free again when it is taken, because the poster keeps what it needs.
-module sd_index_post (
-    input  wire             clk,
-    input  wire             rst_n,
+module sd_index_post #(
+    parameter integer PROBES = 16,
+    parameter integer WBS = 16
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
     // retirements
-    input  wire             post_probe_retire,
-    input  wire [      3:0] post_probe_index,
-    input  wire             post_wb_retire,
-    input  wire [      2:0] post_wb_index,
+    input  wire                       post_probe_retire,
+    input  wire [                3:0] post_probe_index,
+    input  wire                       post_wb_retire,
+    input  wire [                3:0] post_wb_index,
     // retired entries, probes first
-    input  wire [ 24*6-1:0] post_tag,
-    input  wire [ 24*3-1:0] post_result,
-    input  wire [24*64-1:0] post_locator,
-    input  wire [     23:0] post_waiters,
-    input  wire [ 24*6-1:0] post_head,
-    input  wire [ 24*6-1:0] post_tail,
-    output wire [     23:0] post_grant,
+    input  wire [ (PROBES+WBS)*6-1:0] post_tag,
+    input  wire [ (PROBES+WBS)*3-1:0] post_result,
+    input  wire [(PROBES+WBS)*64-1:0] post_locator,
+    input  wire [   (PROBES+WBS)-1:0] post_waiters,
+    input  wire [ (PROBES+WBS)*6-1:0] post_head,
+    input  wire [ (PROBES+WBS)*6-1:0] post_tail,
+    output wire [   (PROBES+WBS)-1:0] post_grant,
     // waiter links, written on merge
-    input  wire             post_link_write,
-    input  wire [      5:0] post_link_tag,
-    input  wire [      5:0] post_link_next,
+    input  wire                       post_link_write,
+    input  wire [                5:0] post_link_tag,
+    input  wire [                5:0] post_link_next,
     // results
-    output wire             idx_res_valid,
-    output wire [      5:0] idx_res_tag,
-    output wire [      2:0] idx_res_result,
-    output wire [     63:0] idx_res_locator,
-    output wire             post_evt_index_error,
-    output wire             post_evt_chain_error,
-    output wire             post_busy
+    output wire                       idx_res_valid,
+    output wire [                5:0] idx_res_tag,
+    output wire [                2:0] idx_res_result,
+    output wire [               63:0] idx_res_locator,
+    output wire                       post_evt_index_error,
+    output wire                       post_evt_chain_error,
+    output wire                       post_busy
 );
 
   `include "sd_params.vh"
 
-  localparam integer ENTRIES = SD_PROBE_ENTRIES + SD_WB_ENTRIES;
-  localparam integer QUEUE_W = 5;
-  localparam integer QUEUE_DEPTH = 32;
-  localparam [4:0] FIRST_WB = 5'd16;
+  localparam integer ENTRIES = PROBES + WBS;
+  localparam integer ENTRY_W = $clog2(ENTRIES);
+  localparam integer QUEUE_DEPTH = 1 << ENTRY_W;
+  localparam [ENTRY_W-1:0] FIRST_WB = PROBES[ENTRY_W-1:0];
 
   integer               e;
 
   // retire order queue
-  reg     [        4:0] queue_q       [0:QUEUE_DEPTH-1];
-  reg     [QUEUE_W-1:0] queue_write_q;
-  reg     [QUEUE_W-1:0] queue_read_q;
-  wire    [QUEUE_W-1:0] queue_second;
+  // Every entry can be waiting here at once, and the table may fill the
+  // queue exactly, so the pointers carry an extra bit to tell full from empty.
+  reg     [ENTRY_W-1:0] queue_q       [0:QUEUE_DEPTH-1];
+  reg     [  ENTRY_W:0] queue_write_q;
+  reg     [  ENTRY_W:0] queue_read_q;
+  wire    [ENTRY_W-1:0] queue_second;
   wire                  queue_empty;
 
   wire                  pick;
 
-  assign queue_second = queue_write_q + 1'b1;
+  assign queue_second = queue_write_q[ENTRY_W-1:0] + 1'b1;
   assign queue_empty  = queue_write_q == queue_read_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_write_q <= {QUEUE_W{1'b0}};
-      queue_read_q  <= {QUEUE_W{1'b0}};
+      queue_write_q <= {(ENTRY_W + 1) {1'b0}};
+      queue_read_q  <= {(ENTRY_W + 1) {1'b0}};
     end else begin
       if (post_probe_retire && post_wb_retire) begin
-        queue_write_q <= queue_write_q + 5'd2;
+        queue_write_q <= queue_write_q + {{(ENTRY_W - 1) {1'b0}}, 2'd2};
       end else if (post_probe_retire || post_wb_retire) begin
         queue_write_q <= queue_write_q + 1'b1;
       end
@@ -74,15 +79,16 @@ module sd_index_post (
 
   always @(posedge clk) begin
     if (post_probe_retire) begin
-      queue_q[queue_write_q] <= {1'b0, post_probe_index};
+      queue_q[queue_write_q[ENTRY_W-1:0]] <= {{(ENTRY_W - 4) {1'b0}}, post_probe_index};
     end
     if (post_wb_retire) begin
-      queue_q[post_probe_retire?queue_second : queue_write_q] <= FIRST_WB + {2'd0, post_wb_index};
+      queue_q[post_probe_retire?queue_second : queue_write_q[ENTRY_W-1:0]] <=
+          FIRST_WB + {{(ENTRY_W - 4) {1'b0}}, post_wb_index};
     end
   end
 
   // oldest retired entry
-  wire [        4:0] pick_entry;
+  wire [ENTRY_W-1:0] pick_entry;
   wire [ENTRIES-1:0] grant;
   reg  [        5:0] pick_tag;
   reg  [        2:0] pick_result;
@@ -102,7 +108,7 @@ module sd_index_post (
   wire               walk_end;
 
   assign pick       = !walk_q && !queue_empty;
-  assign pick_entry = queue_q[queue_read_q];
+  assign pick_entry = queue_q[queue_read_q[ENTRY_W-1:0]];
   assign grant      = {{(ENTRIES - 1) {1'b0}}, pick} << pick_entry;
   assign cur        = from_ram_q ? link_rdata : cur_q;
   assign walk_end   = cur == tail_q;
@@ -115,7 +121,7 @@ module sd_index_post (
     pick_head    = 6'd0;
     pick_tail    = 6'd0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (pick_entry == e[4:0]) begin
+      if (pick_entry == e[ENTRY_W-1:0]) begin
         pick_tag     = post_tag[e*6+:6];
         pick_result  = post_result[e*3+:3];
         pick_locator = post_locator[e*64+:64];

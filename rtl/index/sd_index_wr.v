@@ -5,48 +5,48 @@
 // the beats from that entry's digest, locator and step, so no W beat is ever
 // presented before its AW. Write responses are registered and passed to the
 // entry named by BID.
-module sd_index_wr (
-    input  wire             clk,
-    input  wire             rst_n,
+module sd_index_wr #(
+    parameter integer WBS = 16
+) (
+    input  wire               clk,
+    input  wire               rst_n,
     // write-back side
-    input  wire [      7:0] wr_request,
-    input  wire [  8*2-1:0] wr_step,
-    input  wire [  8*2-1:0] wr_slot,
-    input  wire [ 8*41-1:0] wr_bucket,
-    input  wire [ 8*41-1:0] wr_new_bucket,
-    input  wire [ 8*64-1:0] wr_locator,
-    input  wire [8*256-1:0] wr_digest,
-    output wire [      7:0] wr_issue,
-    output wire             wr_response,
-    output wire [      2:0] wr_response_wb,
-    output wire             wr_response_error,
-    output wire             wr_busy,
+    input  wire [    WBS-1:0] wr_request,
+    input  wire [  WBS*2-1:0] wr_step,
+    input  wire [  WBS*2-1:0] wr_slot,
+    input  wire [ WBS*41-1:0] wr_bucket,
+    input  wire [ WBS*41-1:0] wr_new_bucket,
+    input  wire [ WBS*64-1:0] wr_locator,
+    input  wire [WBS*256-1:0] wr_digest,
+    output wire [    WBS-1:0] wr_issue,
+    output wire               wr_response,
+    output wire [        3:0] wr_response_wb,
+    output wire               wr_response_error,
+    output wire               wr_busy,
     // AXI write channels
-    output wire [     47:0] m_axi_awaddr,
-    output wire [      3:0] m_axi_awid,
-    output wire [      7:0] m_axi_awlen,
-    output wire [      2:0] m_axi_awsize,
-    output wire [      1:0] m_axi_awburst,
-    output wire             m_axi_awvalid,
-    input  wire             m_axi_awready,
-    output wire [    127:0] m_axi_wdata,
-    output wire [     15:0] m_axi_wstrb,
-    output wire             m_axi_wlast,
-    output wire             m_axi_wvalid,
-    input  wire             m_axi_wready,
-    // AWID never exceeds 7, so BID bit 3 is always zero.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      3:0] m_axi_bid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [      1:0] m_axi_bresp,
-    input  wire             m_axi_bvalid,
-    output wire             m_axi_bready
+    output wire [       47:0] m_axi_awaddr,
+    output wire [        3:0] m_axi_awid,
+    output wire [        7:0] m_axi_awlen,
+    output wire [        2:0] m_axi_awsize,
+    output wire [        1:0] m_axi_awburst,
+    output wire               m_axi_awvalid,
+    input  wire               m_axi_awready,
+    output wire [      127:0] m_axi_wdata,
+    output wire [       15:0] m_axi_wstrb,
+    output wire               m_axi_wlast,
+    output wire               m_axi_wvalid,
+    input  wire               m_axi_wready,
+    input  wire [        3:0] m_axi_bid,
+    input  wire [        1:0] m_axi_bresp,
+    input  wire               m_axi_bvalid,
+    output wire               m_axi_bready
 );
 
   `include "sd_params.vh"
   `include "sd_bucket.vh"
 
-  localparam integer WBS = SD_WB_ENTRIES;
+  localparam integer ID_W = SD_AXI_ID_W;
+  localparam integer QUEUE_W = $clog2(WBS);
   localparam integer BUCKET_W = 41;
 
   localparam [1:0] STEP_INSERT = 2'd0;
@@ -66,12 +66,12 @@ module sd_index_wr (
   // write request register
   reg                    aw_valid_q;
   reg     [        47:0] aw_addr_q;
-  reg     [         2:0] aw_wb_q;
+  reg     [    ID_W-1:0] aw_wb_q;
   reg                    aw_single_q;
   wire                   aw_load;
   wire                   aw_done;
   wire    [     WBS-1:0] grant;
-  reg     [         2:0] grant_wb;
+  reg     [    ID_W-1:0] grant_wb;
   reg     [         1:0] grant_step;
   reg     [BUCKET_W-1:0] grant_bucket;
   reg     [BUCKET_W-1:0] grant_new_bucket;
@@ -90,13 +90,13 @@ module sd_index_wr (
   );
 
   always @(*) begin
-    grant_wb         = 3'd0;
+    grant_wb         = {ID_W{1'b0}};
     grant_step       = 2'd0;
     grant_bucket     = {BUCKET_W{1'b0}};
     grant_new_bucket = {BUCKET_W{1'b0}};
     for (w = 0; w < WBS; w = w + 1) begin
       if (grant[w]) begin
-        grant_wb         = grant_wb | w[2:0];
+        grant_wb         = grant_wb | w[ID_W-1:0];
         grant_step       = grant_step | wr_step[w*2+:2];
         grant_bucket     = grant_bucket | wr_bucket[w*BUCKET_W+:BUCKET_W];
         grant_new_bucket = grant_new_bucket | wr_new_bucket[w*BUCKET_W+:BUCKET_W];
@@ -128,32 +128,32 @@ module sd_index_wr (
 
   assign wr_issue      = aw_load ? grant : {WBS{1'b0}};
   assign m_axi_awaddr  = aw_addr_q;
-  assign m_axi_awid    = {1'b0, aw_wb_q};
+  assign m_axi_awid    = aw_wb_q;
   assign m_axi_awlen   = aw_single_q ? 8'd0 : SD_BKT_BURST_LEN;
   assign m_axi_awsize  = SD_BKT_BURST_SIZE;
   assign m_axi_awburst = SD_AXI_BURST_INCR;
   assign m_axi_awvalid = aw_valid_q;
 
   // W order queue, one slot per write-back entry
-  reg  [2:0] queue_q       [0:WBS-1];
-  reg  [2:0] queue_write_q;
-  reg  [2:0] queue_read_q;
-  reg  [3:0] queue_count_q;
-  wire       queue_pop;
+  reg  [   ID_W-1:0] queue_q       [0:WBS-1];
+  reg  [QUEUE_W-1:0] queue_write_q;
+  reg  [QUEUE_W-1:0] queue_read_q;
+  reg  [  QUEUE_W:0] queue_count_q;
+  wire               queue_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_write_q <= 3'd0;
-      queue_read_q  <= 3'd0;
-      queue_count_q <= 4'd0;
+      queue_write_q <= {QUEUE_W{1'b0}};
+      queue_read_q  <= {QUEUE_W{1'b0}};
+      queue_count_q <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       if (aw_done) begin
-        queue_write_q <= queue_write_q + 3'd1;
+        queue_write_q <= queue_write_q + 1'b1;
       end
       if (queue_pop) begin
-        queue_read_q <= queue_read_q + 3'd1;
+        queue_read_q <= queue_read_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + {3'd0, aw_done} - {3'd0, queue_pop};
+      queue_count_q <= queue_count_q + {{QUEUE_W{1'b0}}, aw_done} - {{QUEUE_W{1'b0}}, queue_pop};
     end
   end
 
@@ -164,31 +164,31 @@ module sd_index_wr (
   end
 
   // W beat builder
-  reg          burst_q;
-  reg  [  2:0] burst_wb_q;
-  reg  [  2:0] beat_q;
-  reg          w_valid_q;
-  reg  [127:0] w_data_q;
-  reg  [ 15:0] w_strobe_q;
-  reg          w_last_q;
-  wire         w_free;
-  wire         emit;
+  reg             burst_q;
+  reg  [ID_W-1:0] burst_wb_q;
+  reg  [     2:0] beat_q;
+  reg             w_valid_q;
+  reg  [   127:0] w_data_q;
+  reg  [    15:0] w_strobe_q;
+  reg             w_last_q;
+  wire            w_free;
+  wire            emit;
 
-  reg  [  1:0] cur_step;
-  reg  [  1:0] cur_slot;
-  reg  [ 40:0] cur_new_bucket;
-  reg  [ 63:0] cur_locator;
-  reg  [255:0] cur_digest;
-  reg  [127:0] beat_data;
-  reg  [ 15:0] beat_strobe;
-  wire         beat_last;
-  wire [127:0] digest_half;
-  wire [ 63:0] control_insert;
-  wire [ 63:0] control_bucket;
-  wire [ 63:0] control_link;
+  reg  [     1:0] cur_step;
+  reg  [     1:0] cur_slot;
+  reg  [    40:0] cur_new_bucket;
+  reg  [    63:0] cur_locator;
+  reg  [   255:0] cur_digest;
+  reg  [   127:0] beat_data;
+  reg  [    15:0] beat_strobe;
+  wire            beat_last;
+  wire [   127:0] digest_half;
+  wire [    63:0] control_insert;
+  wire [    63:0] control_bucket;
+  wire [    63:0] control_link;
 
   assign w_free    = !w_valid_q || m_axi_wready;
-  assign queue_pop = !burst_q && queue_count_q != 4'd0;
+  assign queue_pop = !burst_q && queue_count_q != {(QUEUE_W + 1) {1'b0}};
   assign emit      = burst_q && w_free;
 
   always @(*) begin
@@ -198,7 +198,7 @@ module sd_index_wr (
     cur_locator    = 64'd0;
     cur_digest     = 256'd0;
     for (w = 0; w < WBS; w = w + 1) begin
-      if (burst_wb_q == w[2:0]) begin
+      if (burst_wb_q == w[ID_W-1:0]) begin
         cur_step       = wr_step[w*2+:2];
         cur_slot       = wr_slot[w*2+:2];
         cur_new_bucket = wr_new_bucket[w*BUCKET_W+:BUCKET_W];
@@ -291,10 +291,10 @@ module sd_index_wr (
   assign m_axi_wvalid = w_valid_q;
 
   // write responses
-  reg       b_ready_q;
-  reg       b_valid_q;
-  reg [2:0] b_wb_q;
-  reg       b_error_q;
+  reg            b_ready_q;
+  reg            b_valid_q;
+  reg [ID_W-1:0] b_wb_q;
+  reg            b_error_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,7 +308,7 @@ module sd_index_wr (
 
   always @(posedge clk) begin
     if (m_axi_bvalid && b_ready_q) begin
-      b_wb_q    <= m_axi_bid[2:0];
+      b_wb_q    <= m_axi_bid;
       b_error_q <= m_axi_bresp != SD_AXI_RESP_OKAY;
     end
   end
@@ -317,6 +317,7 @@ module sd_index_wr (
   assign wr_response = b_valid_q;
   assign wr_response_wb = b_wb_q;
   assign wr_response_error = b_error_q;
-  assign wr_busy = aw_valid_q || queue_count_q != 4'd0 || burst_q || w_valid_q || b_valid_q;
+  assign wr_busy = aw_valid_q || queue_count_q != {(QUEUE_W + 1) {1'b0}} || burst_q || w_valid_q ||
+                   b_valid_q;
 
 endmodule
