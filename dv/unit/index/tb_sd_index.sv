@@ -4,6 +4,11 @@ module tb_sd_index;
 
   `define SD_MODEL_TB_MEM
   `include "sd_model_dpi.svh"
+  `include "sd_params.vh"
+
+  localparam int PROBES = SD_PROBE_ENTRIES;
+  localparam int WBS = SD_WB_ENTRIES;
+  localparam int ENTRIES = SD_PROBE_ENTRIES + SD_WB_ENTRIES;
 
   localparam logic [2:0] RES_NEW = 3'd0;
   localparam logic [2:0] RES_DUPLICATE = 3'd1;
@@ -292,6 +297,7 @@ module tb_sd_index;
   longint unsigned         backlog_cycles;
   longint unsigned         backlog_reads;
   longint unsigned         backlog_probes;
+  int                      wb_peak;
 
   // collision coverage from the table
   int                      hit_equal_probe;
@@ -684,20 +690,23 @@ module tb_sd_index;
       if (sha_dig_valid && !idx_dig_ready) begin
         backlog_cycles++;
         backlog_reads += longint'(reads_open);
-        backlog_probes += longint'(16 - $countones(dut.probe_free));
+        backlog_probes += longint'(PROBES - $countones(dut.probe_free));
       end
+      if (WBS - $countones(dut.wb_free) > wb_peak) wb_peak = WBS - $countones(dut.wb_free);
       if (dut.valid_b) begin
-        if (|(dut.entry_live[15:0] & dut.entry_retire[15:0] & dut.equal_b[15:0])) hit_equal_probe++;
-        if (|(dut.entry_live[15:0] & dut.entry_retire[15:0] & dut.same_b[15:0] & ~dut.equal_b[15:0]))
+        logic [ENTRIES-1:0] retiring;
+        logic [ENTRIES-1:0] wb_touched;
+        retiring   = dut.entry_live & dut.entry_retire;
+        wb_touched = (dut.equal_b | dut.same_b) >> PROBES;
+        if (|(retiring[PROBES-1:0] & dut.equal_b[PROBES-1:0])) hit_equal_probe++;
+        if (|(retiring[PROBES-1:0] & dut.same_b[PROBES-1:0] & ~dut.equal_b[PROBES-1:0]))
           hit_same_probe++;
-        if (|(dut.entry_live[23:16] & dut.entry_retire[23:16] & dut.equal_b[23:16])) hit_equal_wb++;
-        if (|(dut.entry_live[23:16] & dut.entry_retire[23:16] & dut.same_b[23:16] & ~dut.equal_b[23:16]))
-          hit_same_wb++;
-        if (dut.handoff && |(dut.merge_into[15:0] & dut.handoff_grant)) hit_merge_handoff++;
-        if (dut.handoff && |(dut.follow_after[15:0] & dut.handoff_grant)) hit_follow_handoff++;
-        if (dut.handoff_last_q && |(dut.equal_b[23:16] | dut.same_b[23:16]) &&
-            |((dut.equal_b[23:16] | dut.same_b[23:16]) & (8'd1 << dut.handoff_last_wb_q)))
-          hit_after_handoff++;
+        if (|((retiring & dut.equal_b) >> PROBES)) hit_equal_wb++;
+        if (|((retiring & dut.same_b & ~dut.equal_b) >> PROBES)) hit_same_wb++;
+        if (dut.handoff && |(dut.merge_into[PROBES-1:0] & dut.handoff_grant)) hit_merge_handoff++;
+        if (dut.handoff && |(dut.follow_after[PROBES-1:0] & dut.handoff_grant))
+          hit_follow_handoff++;
+        if (dut.handoff_last_q && wb_touched[dut.handoff_last_wb_q]) hit_after_handoff++;
         if (dut.alloc_last_q && dut.ahead_equal_b) hit_equal_ahead++;
         if (dut.alloc_last_q && dut.ahead_same_b && !dut.ahead_equal_b) hit_same_ahead++;
       end
@@ -908,6 +917,7 @@ module tb_sd_index;
     backlog_cycles = 0;
     backlog_reads = 0;
     backlog_probes = 0;
+    wb_peak = 0;
     pushes = 0;
     digest_named.delete();
   endfunction
@@ -1267,7 +1277,7 @@ module tb_sd_index;
       fail("a collision around a hand-off or an allocation was never produced");
   endtask
 
-  task automatic test_inflight();
+  task automatic test_inflight(input int default_hits);
     logic [255:0] stored[$];
     real mean;
     real busy;
@@ -1290,7 +1300,7 @@ module tb_sd_index;
       preload_chain(longint'(h), 2 + (h / 8) % 2, chain);
       foreach (chain[i]) stored.push_back(chain[i]);
     end
-    if (!$value$plusargs("hits=%d", hit_pct)) hit_pct = 50;
+    if (!$value$plusargs("hits=%d", hit_pct)) hit_pct = default_hits;
     if ($value$plusargs("write_latency=%d", write_latency_min))
       write_latency_max = write_latency_min;
     for (int n = 0; n < 1200; n++) begin
@@ -1300,11 +1310,13 @@ module tb_sd_index;
     final_checks(chain_limit);
     mean = real'(backlog_reads) / real'(backlog_cycles);
     busy = real'(backlog_probes) / real'(backlog_cycles);
-    $display("index: %0d backlog cycles, mean probe entries busy %0.2f, mean reads in flight %0.2f",
-             backlog_cycles, busy, mean);
+    $display(
+        "index: %0d backlog cycles, mean probe entries busy %0.2f, mean reads in flight %0.2f, write-back entries busy at most %0d",
+        backlog_cycles, busy, mean, wb_peak);
     if (backlog_cycles < 10000) fail("no backlog to measure");
     if (busy < 15.9) fail($sformatf("mean probe entries busy %0.2f", busy));
     if (mean < 15.0) fail($sformatf("mean reads in flight %0.2f", mean));
+    if (hit_pct == 0 && wb_peak != WBS) fail("write-back entries never all busy");
   endtask
 
   task automatic test_reset();
@@ -1352,7 +1364,8 @@ module tb_sd_index;
       "index_free_empty": test_free_empty();
       "index_errors": test_errors();
       "index_collide": test_collide();
-      "index_inflight": test_inflight();
+      "index_inflight": test_inflight(50);
+      "index_inflight_miss": test_inflight(0);
       "index_reset": test_reset();
       default: fail("unknown test");
     endcase

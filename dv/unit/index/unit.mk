@@ -4,7 +4,7 @@ INDEX_BUILD := $(BUILD)/index
 INDEX_RTL := rtl/common/sd_ram_1r1w.v rtl/common/sd_ram_1r1w_model.v $(shell cat rtl/index/index.f)
 INDEX_TB := dv/sva/sd_index_checker.sv dv/unit/index/tb_sd_index.sv
 INDEX_TESTS := index_random index_one_bucket index_merge index_chain index_free_empty index_errors index_collide \
-	index_inflight index_reset
+	index_inflight index_inflight_miss index_reset
 
 # The model is C, so it is compiled with gcc and handed to Verilator as an
 # archive. The audit reaches the bench memory through a weak reference, which
@@ -24,11 +24,15 @@ $(INDEX_BUILD)/Vtb_sd_index: $(INDEX_RTL) $(INDEX_TB) rtl/index/index.f $(wildca
 	  $(INDEX_RTL) $(INDEX_TB) $(abspath $(INDEX_BUILD)/libsd_model.a) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" \
 	  >$(INDEX_BUILD)/build.log
 
+# INDEX_SEEDS="1 2 3" repeats the suite on more seeds, logged as NAME.sSEED.
+INDEX_SEEDS ?= 1
+
 unit-index: $(INDEX_BUILD)/Vtb_sd_index
-	@status=0; for t in $(INDEX_TESTS); do \
-	  dv/bin/run_test.sh $$t 300 $< +test=$$t +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	@status=0; for s in $(INDEX_SEEDS); do for t in $(INDEX_TESTS); do \
+	  name=$$t; [ $$s = 1 ] || name=$$t.s$$s; \
+	  dv/bin/run_test.sh $$name 300 $< +test=$$t +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
 	    || status=1; \
-	done; exit $$status
+	done; done; exit $$status
 
 UNIT_TESTS += unit-index
 .PHONY: unit-index
