@@ -187,7 +187,9 @@ module sd_regs (
 
   // transfer checks
   wire size_in_range = pwdata >= SIZE_FLOOR && pwdata <= SIZE_CEIL;
-  wire free_addr_ok = free_low_q[6:0] == 7'd0 && pwdata[31:16] == 16'd0;
+  // Address 0 is refused because an overflow address of 0 means no overflow.
+  wire free_addr_ok = free_low_q[6:0] == 7'd0 && pwdata[31:16] == 16'd0 &&
+      {pwdata[15:0], free_low_q} != 48'd0;
   wire sizes_ordered = reg_min_size <= reg_avg_size && reg_avg_size <= reg_max_size;
 
   reg  read_ok_d;

@@ -382,7 +382,8 @@ module tb_sd_regs;
       A_CHAIN: in_range = data >= 32'd1 && data <= 32'd255;
       A_GEAR_INDEX: in_range = data <= 32'd255;
       A_FREE_HI:
-      in_range = data[31:16] == 16'd0 && m_free_low[6:0] == 7'd0 && free_level_q < FREE_DEPTH;
+      in_range = data[31:16] == 16'd0 && m_free_low[6:0] == 7'd0 && free_level_q < FREE_DEPTH &&
+          {data[15:0], m_free_low} != 48'd0;
       A_CTRL: in_range = !data[0] || (m_min <= m_avg && m_avg <= m_max);
       default: ;
     endcase
@@ -1111,9 +1112,11 @@ module tb_sd_regs;
     wr_expect(A_FREE_HI, 32'h0000_0001, 1'b1);
     wr_expect(A_FREE_LO, 32'h0000_1080, 1'b0);
     wr_expect(A_FREE_HI, 32'h0001_0000, 1'b1);
+    wr_expect(A_FREE_LO, 32'h0000_0000, 1'b0);
+    wr_expect(A_FREE_HI, 32'h0000_0000, 1'b1);
     // fill to 32, then one more
     while (free_level_q < FREE_DEPTH) begin
-      wr_expect(A_FREE_LO, $urandom & 32'hFFFF_FF80, 1'b0);
+      wr_expect(A_FREE_LO, ($urandom & 32'hFFFF_FF80) | 32'h0000_0080, 1'b0);
       wr_expect(A_FREE_HI, $urandom & 32'h0000_FFFF, 1'b0);
       tick(2);
     end
