@@ -662,7 +662,7 @@ Index engine
 ------------
 
 ``sd_index`` keeps an in-flight table of 16 probe entries and
-``SD_WB_ENTRIES`` (8) write-back entries. A probe entry reads buckets with ARID
+``SD_WB_ENTRIES`` (16) write-back entries. A probe entry reads buckets with ARID
 equal to its number. Once its last read has returned and the outcome is an
 insert or a spill, it hands the digest, bucket and waiters to a write-back
 entry and is free for the next digest. Misses then do not hold probe entries
@@ -1049,10 +1049,10 @@ measured with digests driven back to back by the test ``index_inflight`` of
 reported in the README.
 
 Misses leave their probe entry at the hand-off, and write latency does not hold
-probe entries. With all digests missing and writes as slow as reads, the
-write-back entries become the limit. They retire about one insert each per
-write latency, probes wait in HANDOFF, and reads in flight fall towards the
-number of write-back entries.
+probe entries. With all digests missing and writes as slow as reads, each
+write-back entry retires about one insert per write latency. The plan had 8
+write-back entries, which held reads in flight near 8 in that case, so the
+block has 16, one per probe entry.
 
 RAMs
 ~~~~

@@ -145,7 +145,7 @@ Ports
    * - ``m_axi_awid``
      - out
      - 4
-     - write-back entry, 0 to 7
+     - write-back entry, 0 to 15
    * - ``m_axi_arlen``, ``m_axi_awlen``
      - out
      - 8
@@ -474,7 +474,7 @@ may return in any order. An insert is one burst of 8 beats with strobes on the
 entry's digest and locator and on the control word. A spill writes the new
 bucket as a burst of 8 beats with all strobes set, and the link as a single
 beat at bucket address + 112 with strobes on bytes 8 to 15 (the control word).
-AWID is the write-back entry (0 to 7). The W beats of a burst are never
+AWID is the write-back entry (0 to 15). The W beats of a burst are never
 presented before its AW. Every read and write is issued only when its response
 can be accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high outside
 reset.
