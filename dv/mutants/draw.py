@@ -115,7 +115,7 @@ def step_sized(text):
 
 
 def statement(code):
-    """Split a one-line statement into (kind, expression span, lhs span)."""
+    """Return the tokens and (kind, value start, value stop, target span, operator)."""
     toks = tokens(code)
     words = [t[1] for t in toks]
     i = 0
@@ -389,14 +389,14 @@ def main():
     if os.path.exists(TABLE):
         with open(TABLE) as table:
             rows = [line.rstrip("\n").split("\t") for line in table][1:]
-    taken = {(row[3], row[7]) for row in rows}
+    taken = {(row[3], re.sub(r"\s+", "", row[7])) for row in rows}
 
     pool = {"control": [], "data": []}
     info = {}
     for unit, files, tests in UNITS:
         for path in files:
             for number, text, build, found, control in candidates(path):
-                if (path, text) in taken:
+                if (path, re.sub(r"\s+", "", text)) in taken:
                     continue
                 build = ONLY_BUILD.get(path, build) or "rabin"
                 key = f"{path}:{number}"

@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
 ROOT = os.getcwd()
@@ -29,17 +30,19 @@ def make_tree(work):
 
 
 def apply(tree, row):
-    """Put the new text on the mutant's line. Return a note, or None if the line is gone."""
+    """Put the new text on the mutant's line. Return its number (None if gone) and a note."""
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
         return None, "file is gone"
     lines = open(path).read().split("\n")
     want = int(row["line"])
-    hits = [n for n, line in enumerate(lines, 1) if line.strip() == row["old"]]
+    # Whitespace is ignored, since the formatter re-aligns lines. A line that
+    # moved is taken at its nearest copy of the old text.
+    old = re.sub(r"\s+", "", row["old"])
+    hits = [n for n, line in enumerate(lines, 1) if re.sub(r"\s+", "", line) == old]
     if not hits:
         return None, "line is gone"
 
-    # A line that moved is taken at its nearest copy of the old text.
     hits.sort(key=lambda n: abs(n - want))
     if len(hits) > 1 and abs(hits[0] - want) == abs(hits[1] - want):
         return None, f"old text is ambiguous at lines {hits[0]} and {hits[1]}"
@@ -51,8 +54,11 @@ def apply(tree, row):
     return number, "" if number == want else f"line moved to {number}"
 
 
-def run_test(tree, out, test, limit):
-    """Build and run one make target in a tree. Return (outcome, detail)."""
+def run_test(tree, out, test, limit, counted=None):
+    """Build and run one make target in a tree. Return (outcome, detail, tests passed).
+
+    Without counted this is the baseline run. With it, only the tests named in
+    counted can kill, so a known failure never does."""
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log = os.path.join(out, "make.log")
     os.makedirs(out, exist_ok=True)
@@ -61,33 +67,34 @@ def run_test(tree, out, test, limit):
             done = subprocess.run(["make", "-C", tree, f"BUILD={out}", test], env=env,
                                   stdout=make_log, stderr=subprocess.STDOUT, timeout=limit)
         except subprocess.TimeoutExpired:
-            return "timeout", f"make ran past {limit} s"
+            return "timeout", f"make ran past {limit} s", set()
     make_text = open(log, errors="replace").read()
     if "No rule to make target" in make_text:
-        return "no bench", f"make has no target {test}"
+        return "no bench", f"make has no target {test}", set()
 
     results = {}
     result_dir = os.path.join(out, "results")
     for name in sorted(os.listdir(result_dir)) if os.path.isdir(result_dir) else []:
         results[name] = open(os.path.join(result_dir, name)).read().split()[0]
+    passed = {name for name, verdict in results.items() if verdict in ("PASS", "XPASS")}
     if not results:
-        return "build error", last_error(make_text) if done.returncode else "no test ran"
-    if done.returncode == 0 and all(v == "PASS" for v in results.values()):
-        return "pass", f"{len(results)} tests passed"
+        return "build error", last_error(make_text) if done.returncode else "no test ran", passed
 
     # The first failing test decides. Only its own checks, assertions or watchdog count.
     for name, verdict in results.items():
-        if verdict == "PASS":
+        if name in passed or verdict == "XFAIL" or (counted is not None and name not in counted):
             continue
         text = open(os.path.join(out, "logs", name + ".log"), errors="replace").read()
         fail = re.search(r"^SD_TEST_RESULT: FAIL .*$", text, re.M)
         check = re.search(r"%(Error|Fatal): \S+\.sv:\d+.*$", text, re.M)
         if fail or check:
-            return "fail", f"{name}: {(fail or check).group(0)[:160]}"
+            return "fail", f"{name}: {(fail or check).group(0)[:160]}", passed
         if "wall-clock limit" in text:
-            return "timeout", f"{name}: wall-clock limit reached"
-        return "error", f"{name}: {last_error(text)}"
-    return "build error", last_error(make_text)
+            return "timeout", f"{name}: wall-clock limit reached", passed
+        return "error", f"{name}: {last_error(text)}", passed
+    if not passed:
+        return "build error", last_error(make_text), passed
+    return "pass", f"{len(passed)} tests passed", passed
 
 
 def last_error(text):
@@ -108,6 +115,7 @@ def main():
     parser.add_argument("ids", nargs="+")
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD", "build"), "mutants"))
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--keep", action="store_true")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
@@ -119,43 +127,48 @@ def main():
         return 1
 
     # Every named test must pass on an unmutated copy first, or its kills mean nothing.
-    baseline = {}
-    for test in sorted({table[i]["test"] for i in args.ids}):
+    def run_baseline(test):
         start = time.time()
         work = os.path.join(build, "base-" + test)
-        outcome, detail = run_test(make_tree(work), os.path.join(work, "out"), test, args.timeout)
-        baseline[test] = outcome == "pass"
-        print(f"baseline {test}: {outcome} ({detail}) {time.time() - start:.0f}s", flush=True)
+        outcome, detail, passed = run_test(make_tree(work), os.path.join(work, "out"), test,
+                                           args.timeout)
         if not args.keep:
             shutil.rmtree(os.path.join(work, "tree"))
             clean(os.path.join(work, "out"))
+        print(f"baseline {test}: {outcome} ({detail}) {time.time() - start:.0f}s", flush=True)
+        return test, passed if outcome == "pass" else None
 
-    killed = failed = 0
-    for mutant in args.ids:
+    def run_mutant(mutant):
         row = table[mutant]
         start = time.time()
         work = os.path.join(build, mutant)
         tree = make_tree(work)
         number, note = apply(tree, row)
-        if not baseline[row["test"]]:
+        if baseline[row["test"]] is None:
             verdict, detail = "NOT RUN", f"{row['test']} fails without the mutant"
         elif number is None:
             verdict, detail = "NOT RUN", note
         else:
-            outcome, detail = run_test(tree, os.path.join(work, "out"), row["test"], args.timeout)
+            outcome, detail, _ = run_test(tree, os.path.join(work, "out"), row["test"],
+                                          args.timeout, baseline[row["test"]])
             verdict = {"fail": "KILLED", "pass": "SURVIVED"}.get(outcome, outcome.upper())
             detail = "; ".join(x for x in (note, detail) if x)
-        killed += verdict == "KILLED"
-        failed += verdict != "KILLED"
         line = f"{verdict} {mutant} {row['file']}:{row['line']} {row['test']} " \
                f"{time.time() - start:.0f}s ({detail})"
-        print(line, flush=True)
         with open(os.path.join(work, "verdict"), "w") as out:
             out.write(line + "\n")
         if not args.keep:
             shutil.rmtree(tree)
             if os.path.isdir(os.path.join(work, "out")):
                 clean(os.path.join(work, "out"))
+        print(line, flush=True)
+        return verdict
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        baseline = dict(pool.map(run_baseline, sorted({table[i]["test"] for i in args.ids})))
+        verdicts = list(pool.map(run_mutant, args.ids))
+    killed = verdicts.count("KILLED")
+    failed = len(verdicts) - killed
 
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1

@@ -1,0 +1,527 @@
+Mutation testing
+================
+
+A mutant is a bug that we put into the RTL on purpose, to see whether the
+tests notice it. Each mutant changes exactly one line. It is applied to a copy
+of the RTL tree under ``build/mutants/<id>/tree`` and is never applied to
+``rtl/`` or to any shipped file. The copy is then built and run against one
+named test. A mutant is killed when that test fails by its own checks, by an
+assertion of a bound checker or by its cycle watchdog. A build error or a
+wall-clock time-out is not a kill.
+
+How the lines are drawn
+-----------------------
+
+``dv/mutants/draw.py`` reads the RTL of the seven units (ingress, loop,
+staging, sha, index, record, regs) and keeps the lines that carry logic and
+fit on one line: continuous and procedural assignments, ``if`` conditions and
+case items. Declarations, comments, port lists, instance connections,
+``for`` headers, preprocessor lines and statements that span lines are left
+out. A net declaration with an assignment (``wire pick = ...``) counts as a
+continuous assignment. Reset branches are left out too, because most of them clear data flops
+whose value never gets past a valid bit. The glue in ``sd_top`` and the RAM
+and reset wrappers have no unit bench and are not drawn.
+
+Every kept line is put in one of two classes. A line is control logic when it
+is a condition, when the signal it assigns is named as state, a handshake, an
+enable, a counter or a pointer (``state_q``, ``ar_valid_q``, ``queue_pop``,
+``level_q``), or when its value contains a compare or a logical operator.
+Every other line is data. Half of the draw comes from each class.
+
+The lines are picked with ``shuf`` from the sorted list of each class. Its
+``--random-source`` is a SHA-256 stream seeded by the draw's seed, so the same
+seed on the same RTL draws the same lines. The operator of each line is then
+picked with ``shuf`` from the faults that the line allows, from this fixed
+list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Operator
+     - Fault
+     - Example
+   * - ``invert``
+     - negate an ``if`` condition
+     - ``if (push)`` becomes ``if (!(push))``
+   * - ``and_or``
+     - swap ``&&`` and ``||``
+     - ``a && b`` becomes ``a || b``
+   * - ``eq_ne``
+     - swap ``==`` and ``!=``
+     - ``x == TAG`` becomes ``x != TAG``
+   * - ``relational``
+     - move a compare by one (``<`` and ``<=``, ``>`` and ``>=``)
+     - ``n < MAX`` becomes ``n <= MAX``
+   * - ``constant``
+     - add one to a constant, or subtract one at its largest value
+     - ``3'b000`` becomes ``3'b001``
+   * - ``drop_term``
+     - drop one operand of ``&``, ``|``, ``^``, ``+``, ``-``, ``&&`` or ``||``
+     - ``a - b`` becomes ``a``
+   * - ``reset_value``
+     - hold a register at its reset value
+     - ``x_q <= x_d`` becomes ``x_q <= 1'b0``
+   * - ``mux_swap``
+     - swap the two arms of a ``?:``
+     - ``s ? a : b`` becomes ``s ? b : a``
+   * - ``bit_index``
+     - move a constant bit select by one
+     - ``v[1]`` becomes ``v[0]``
+
+Each line also gets its test: the unit bench that compiles it. Lines under
+``ifdef SD_BUILD_GEAR`` and the Gear step go to the Gear build of the bench,
+and all others to the Rabin build.
+
+The table
+---------
+
+The mutants live in ``dv/mutants/mutants.tsv``, one row each with its id,
+unit, class, file, line, operator, test, old text and new text. The table was
+committed before any mutant was run. A row leaves the table only when its
+mutant does not build or its line is gone from the RTL. Later draws only add
+rows, with a new seed, for example ``python3 dv/mutants/draw.py --seed 2
+--count 10``, and they skip lines that are already in the table.
+
+Line numbers are those of the draw. When the RTL has moved since, the runner
+takes the copy of the old text nearest to the recorded line and says so.
+Whitespace is ignored in this match, because the formatter re-aligns lines. A
+line whose old text no longer appears is reported as gone.
+
+Running
+-------
+
+``make mutants`` runs every row, and ``make mutants MUTANTS="m02 m05"`` runs
+only the listed ids. ``MUTANT_JOBS`` sets how many copies are built and run at
+once, and ``JOBS`` the compile jobs of each build. The runner first builds and
+runs each named test on an unmutated copy. A target with a failing test there
+cannot kill anything, so its mutants are reported as not run. A test in the
+known-failures list is skipped when a mutant is judged. Each mutant then gets
+its own copy, build folder and logs under ``$(BUILD)/mutants/<id>``. The last
+line of the run reads ``N passed, M failed``, where a pass is a killed mutant
+and every other verdict is a failure of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - the test failed with a ``SD_TEST_RESULT: FAIL`` line or an assertion
+       error from a checker or the bench
+   * - ``SURVIVED``
+     - every test of the target passed with the mutant in place
+   * - ``TIMEOUT``
+     - the test or the build reached its wall-clock limit
+   * - ``BUILD ERROR``
+     - the mutant copy did not compile
+   * - ``ERROR``
+     - the simulator stopped without a failure of the test, for example on a
+       combinational loop that does not settle
+   * - ``NO BENCH``
+     - make has no target for the named test
+   * - ``NOT RUN``
+     - the line is gone, or the test fails without the mutant
+
+A survivor needs either a new test that kills it or a proof with ``eqy`` or
+``mcy`` that the mutant is equivalent to the design. At most two survivors may
+be waived, each with its reason written here.
+
+The mutants
+-----------
+
+The first draw used seed 1 and took 30 lines. Mutant m04 was then taken out
+because its line left ``sd_record`` in a rewrite of the grant logic, and a
+second draw with seed 2 added m31 in its place. The table holds 15 control
+and 15 data mutants: nine each in index and staging, four in sha, three in
+ingress, two each in loop and record, and one in regs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 8 22 27 27 13
+
+   * - Id
+     - Unit
+     - Class
+     - Line
+     - Old text
+     - New text
+     - Test
+   * - m01
+     - ingress
+     - control
+     - ``sd_ingress.v:356``
+     - ``if (push) begin``
+     - ``if (!(push)) begin``
+     - ``unit-ingress-rabin``
+   * - m02
+     - index
+     - control
+     - ``sd_index_wr.v:225``
+     - ``end else if (beat_q == BEAT_LOCATORS) begin``
+     - ``end else if (!(beat_q == BEAT_LOCATORS)) begin``
+     - ``unit-index``
+   * - m03
+     - staging
+     - control
+     - ``sd_block_builder.v:162``
+     - ``assign dsp_rd_valid = job_valid_q && !job_killed && job_left_q != {COUNT_W{1'b0}};``
+     - ``assign dsp_rd_valid = job_valid_q && !job_killed && job_left_q != {COUNT_W{1'b1}};``
+     - ``unit-staging``
+   * - m05
+     - index
+     - control
+     - ``sd_index.v:259``
+     - ``if (entry_retire[p] && entry_follower[p]) begin``
+     - ``if (!(entry_retire[p] && entry_follower[p])) begin``
+     - ``unit-index``
+   * - m06
+     - index
+     - control
+     - ``sd_index_post.v:137``
+     - ``walk_q     <= !walk_end;``
+     - ``walk_q     <= 1'b0;``
+     - ``unit-index``
+   * - m07
+     - loop
+     - control
+     - ``sd_loop.v:175``
+     - ``assign lookup_en[0] = iss_la_valid;``
+     - ``assign lookup_en[1] = iss_la_valid;``
+     - ``unit-loop-gear``
+   * - m08
+     - sha
+     - control
+     - ``sd_sha_slot.v:207``
+     - ``sha_buf_last_q <= dsp_blk_last;``
+     - ``sha_buf_last_q <= 1'b0;``
+     - ``unit-sha``
+   * - m09
+     - record
+     - control
+     - ``sd_record.v:473``
+     - ``wire pipe_quiet = !(pick_valid_q || fmt_valid_q || prep_valid_q || out_valid_q || skip_pending_q || rec_free_valid);``
+     - ``wire pipe_quiet = !(pick_valid_q || fmt_valid_q || out_valid_q || skip_pending_q || rec_free_valid);``
+     - ``unit-record``
+   * - m10
+     - staging
+     - control
+     - ``sd_staging.v:148``
+     - ``tok_valid_q <= reg_abort_valid;``
+     - ``tok_valid_q <= 1'b0;``
+     - ``unit-staging``
+   * - m11
+     - index
+     - control
+     - ``sd_index_wr.v:222``
+     - ``if (beat_q == BEAT_CONTROL) begin``
+     - ``if (!(beat_q == BEAT_CONTROL)) begin``
+     - ``unit-index``
+   * - m12
+     - record
+     - control
+     - ``sd_record_table.v:222``
+     - ``end else if (take_pop) begin``
+     - ``end else if (!(take_pop)) begin``
+     - ``unit-record``
+   * - m13
+     - staging
+     - control
+     - ``sd_staging.v:137``
+     - ``s1_final_q <= lp_out_final;``
+     - ``s1_final_q <= 1'b0;``
+     - ``unit-staging``
+   * - m14
+     - index
+     - control
+     - ``sd_index_wr.v:118``
+     - ``if (aw_load) begin``
+     - ``if (!(aw_load)) begin``
+     - ``unit-index``
+   * - m15
+     - index
+     - control
+     - ``sd_index_probe.v:199``
+     - ``end else if (end_chain) begin``
+     - ``end else if (!(end_chain)) begin``
+     - ``unit-index``
+   * - m16
+     - staging
+     - data
+     - ``sd_dispatch.v:481``
+     - ``dsp_app0_tag <= tag_a;``
+     - ``dsp_app0_tag <= {SD_TAG_W{1'b0}};``
+     - ``unit-staging``
+   * - m17
+     - staging
+     - data
+     - ``sd_staging.v:136``
+     - ``s1_nbytes_q <= lp_out_nbytes;``
+     - ``s1_nbytes_q <= {SD_NBYTES_W{1'b0}};``
+     - ``unit-staging``
+   * - m18
+     - staging
+     - data
+     - ``sd_staging.v:138``
+     - ``s1_base_q <= lp_out_base;``
+     - ``s1_base_q <= {SD_OFFSET_W{1'b0}};``
+     - ``unit-staging``
+   * - m19
+     - loop
+     - data
+     - ``sd_loop.v:109``
+     - ``limit2_min_q <= reg_min_size - TWO;``
+     - ``limit2_min_q <= reg_min_size;``
+     - ``unit-loop-rabin``
+   * - m20
+     - staging
+     - data
+     - ``sd_staging.v:239``
+     - ``used_words = rsv_words - rel_d[s];``
+     - ``used_words = rsv_words;``
+     - ``unit-staging``
+   * - m21
+     - staging
+     - data
+     - ``sd_block_builder.v:340``
+     - ``wire [SD_LEN_W+2:0] bit_length = {form_len_q, 3'b000};``
+     - ``wire [SD_LEN_W+2:0] bit_length = {form_len_q, 3'b001};``
+     - ``unit-staging``
+   * - m22
+     - sha
+     - data
+     - ``sd_sha_engine.v:154``
+     - ``6'd36: round_constant = 32'h650a7354;``
+     - ``6'd36: round_constant = 32'h650a7355;``
+     - ``unit-sha``
+   * - m23
+     - ingress
+     - data
+     - ``sd_ingress.v:182``
+     - ``buf_data_q[0] <= s_axis_tdata;``
+     - ``buf_data_q[1] <= s_axis_tdata;``
+     - ``unit-ingress-rabin``
+   * - m24
+     - sha
+     - data
+     - ``sd_sha_engine.v:164``
+     - ``6'd46: round_constant = 32'hf40e3585;``
+     - ``6'd46: round_constant = 32'hf40e3586;``
+     - ``unit-sha``
+   * - m25
+     - regs
+     - data
+     - ``sd_regs.v:271``
+     - ``config_q    <= config_d;``
+     - ``config_q    <= 1'b0;``
+     - ``unit-regs-rabin``
+   * - m26
+     - staging
+     - data
+     - ``sd_dispatch.v:261``
+     - ``tok_return = {COUNT_W{1'b0}};``
+     - ``tok_return = {COUNT_W{1'b1}};``
+     - ``unit-staging``
+   * - m27
+     - index
+     - data
+     - ``sd_index.v:248``
+     - ``merge_waiters = merge_waiters | entry_waiters[p];``
+     - ``merge_waiters = merge_waiters;``
+     - ``unit-index``
+   * - m28
+     - sha
+     - data
+     - ``sd_sha_engine.v:158``
+     - ``6'd40: round_constant = 32'ha2bfe8a1;``
+     - ``6'd40: round_constant = 32'ha2bfe8a2;``
+     - ``unit-sha``
+   * - m29
+     - index
+     - data
+     - ``sd_index_probe.v:240``
+     - ``waiters_q  <= 1'b0;``
+     - ``waiters_q  <= 1'b1;``
+     - ``unit-index``
+   * - m30
+     - ingress
+     - data
+     - ``sd_context.v:85``
+     - ``read_hash   = {SD_HASH_W{1'b0}};``
+     - ``read_hash   = {SD_HASH_W{1'b1}};``
+     - ``unit-ingress-rabin``
+   * - m31
+     - index
+     - control
+     - ``sd_index_wb.v:124``
+     - ``if (wb_posted) begin``
+     - ``if (!(wb_posted)) begin``
+     - ``unit-index``
+
+Results
+-------
+
+Every row was last run after the second draw, and the runner's baseline
+passed on all eight targets. 28 of the 30 mutants were killed and two
+survived. An earlier run of the first draw gave the same verdicts for the 29
+rows that are still in the table. A killed mutant is listed with one failing test and
+the check that tripped, so ``index_chain`` stands for whichever index test
+came first by name. The time covers copying, building and running one mutant.
+The runs shared a loaded eight-core machine, two runners at a time with four
+compile jobs each, so an unloaded machine will be faster. The baselines took
+36 s (regs) to 212 s (index) each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 62 10
+
+   * - Id
+     - Verdict
+     - Failing test and its check
+     - Time
+   * - m01
+     - killed
+     - ``ingress_random_rabin``, stream 9 beat nbytes 5 final 0, expected 8 0 (cycle 16)
+     - 55 s
+   * - m02
+     - killed
+     - ``index_chain``, write to 10000080 beat 0 strobes 00ff, expected 0000
+     - 105 s
+   * - m03
+     - survived
+     - all tests passed
+     - 108 s
+   * - m05
+     - killed
+     - ``index_chain``, assertion ``a_follower_waits``
+     - 170 s
+   * - m06
+     - killed
+     - ``index_chain``, assertion ``a_idle_settled``
+     - 135 s
+   * - m07
+     - killed
+     - ``unit-loop-gear``, stream 2 beat 0 hash 5a4524d8a263e029, model 987ba4b4d6348529
+     - 35 s
+   * - m08
+     - killed
+     - ``unit_sha``, no progress (cycle 4005)
+     - 93 s
+   * - m09
+     - killed
+     - ``unit-record``, rec_idle with 1 tags held
+     - 23 s
+   * - m10
+     - killed
+     - ``staging_abort_slot``, sd_staging_checker: stream 0 reserves 504 words
+     - 71 s
+   * - m11
+     - killed
+     - ``index_chain``, write to 10000080 beat 0 strobes ff00, expected 0000
+     - 77 s
+   * - m12
+     - killed
+     - ``unit-record``, stream 8 tag 12 beat 0: 0000eb4f00000864, expected 0000000000000801
+     - 28 s
+   * - m13
+     - killed
+     - ``staging_ring_full``, stream 0: node kind 0, want END (cycle 12481)
+     - 36 s
+   * - m14
+     - killed
+     - ``index_chain``, assertion ``a_write_id_free``
+     - 72 s
+   * - m15
+     - killed
+     - ``index_chain``, insert into bucket 10000180 does not follow its control word 1
+     - 53 s
+   * - m16
+     - killed
+     - ``staging_ring_full``, tag 0 appended while in use (cycle 3849)
+     - 106 s
+   * - m17
+     - killed
+     - ``staging_ring_full``, sd_staging_checker: stream 0 write pointer passed its reservation
+     - 206 s
+   * - m18
+     - killed
+     - ``staging_ring_full``, stream 0: node offset 1 count 0, want 3833 and 0 (cycle 3849)
+     - 173 s
+   * - m19
+     - killed
+     - ``unit-loop-rabin``, stream 13 beat 255 cut 0, model 1 (pos 7 len 2048)
+     - 112 s
+   * - m20
+     - killed
+     - ``staging_ring_full``, no progress (cycle 37762)
+     - 184 s
+   * - m21
+     - killed
+     - ``staging_ring_full``, chunk 0 (stream 0 offset 0 length 3833) block 60 byte 63 is c9, want c8 (cycle 7761)
+     - 200 s
+   * - m22
+     - killed
+     - ``unit_sha``, digest of tag 51 (length 0) is 017e544c4e1ea88042177ac9a9b5986062d0da19c09eb8d366dd5d1d05db7bed, expected 55b852781b9995a44c939b64
+     - 274 s
+   * - m23
+     - killed
+     - ``ingress_random_rabin``, stream 9 beat data 5c0d7f227454745c, expected b8e538b351a56be3 (cycle 16)
+     - 62 s
+   * - m24
+     - killed
+     - ``unit_sha``, digest of tag 51 (length 0) is d5f1daa5c8b7ff0413acfbfab404ea87c1097b2504f3d6b388d3e9207473bf7d, expected 55b852781b9995a44c939b64
+     - 345 s
+   * - m25
+     - killed
+     - ``unit-regs-rabin``, write 0x020 data 00001000 strb f: pslverr 0, expected 1
+     - 85 s
+   * - m26
+     - killed
+     - ``staging_ring_full``, unit not idle at the end (cycle 61502)
+     - 111 s
+   * - m27
+     - killed
+     - ``index_chain``, tag 15 digest 908bc50a77d74e53: result 4, model 1
+     - 70 s
+   * - m28
+     - killed
+     - ``unit_sha``, digest of tag 51 (length 0) is 78a36fe009cc3434b52db30cf61a288c721d822cb05158ae4aed2c54839cc9ab, expected 55b852781b9995a44c939b64
+     - 299 s
+   * - m29
+     - killed
+     - ``index_chain``, assertion ``a_result_owed``
+     - 54 s
+   * - m30
+     - killed
+     - ``ingress_random_rabin``, stream 9 state ffffffffffffffff/0/0, expected 0000000000000000/0/0 (cycle 16)
+     - 54 s
+   * - m31
+     - survived
+     - all tests passed
+     - 66 s
+
+Survivors
+---------
+
+m03 is waived because it cannot change anything seen at the staging ports.
+The mutant lets the block builder request a ring read for a job with no words
+left. Such a job has a fill of zero (a marker node, or the padding block of a
+chunk whose length is a multiple of 64), so its block takes no ring bytes. The
+extra read writes only gather word 0, which that job never uses and which the
+next job rewrites with its own first word before it forms a block. Its other
+effects are one more RAM read and a new value in ``rd_stream_q``, and every
+real read sets ``rd_stream_q`` again. We did not prove this with ``eqy``,
+because the mutant changes a port of the builder and the read registers of
+the ring RAMs, so the two designs only agree at the staging outputs. A
+staging checker that asserts every ring read addresses a word holding staged
+bytes of its stream could still kill it, when such a job ends at the write
+position of its stream.
+
+m31 is not waived and needs a new index test. The mutant frees a write-back
+entry that reaches ``WB_POST`` when the poster does not take it in that
+cycle, so the entry can be handed a new digest while the poster still queues
+the old result. The index tests pass with it, so none of them hands an entry
+a new miss while its old result still waits behind a waiter walk in the
+poster. A test that does, or an assertion that a write-back entry holds
+``WB_POST`` until ``wb_posted``, should kill it.
