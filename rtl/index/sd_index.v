@@ -357,35 +357,48 @@ module sd_index (
   end
 
   // locator counter
-  // Both sums are taken from last cycle's locator, so the hand-off decision
-  // only picks between registers and never drives a carry chain. The second
-  // sum covers a hand-off in each of two cycles in a row.
-  reg [63:0] locator_q;
-  reg [63:0] locator_plus_one_q;
-  reg [63:0] locator_plus_two_q;
-  reg        locator_stepped_q;
+  // The counter steps in 16-bit segments, with a registered flag for every
+  // segment that is all ones. The carry into a segment is then a short AND of
+  // flags, so the hand-off decision never feeds a 64-bit carry chain.
+  localparam integer SEGMENT_W = 16;
+  localparam integer SEGMENTS = 64 / SEGMENT_W;
+  localparam [SEGMENT_W-1:0] SEGMENT_ONE = {{(SEGMENT_W - 1) {1'b0}}, 1'b1};
+  localparam [SEGMENT_W-1:0] SEGMENT_LAST = {{(SEGMENT_W - 1) {1'b1}}, 1'b0};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locator_q          <= 64'd0;
-      locator_plus_one_q <= 64'd1;
-      locator_stepped_q  <= 1'b0;
-    end else begin
-      locator_stepped_q <= handoff && !reg_locator_we;
-      if (reg_locator_we) begin
-        locator_q          <= reg_locator_wdata;
-        locator_plus_one_q <= reg_locator_wdata + 64'd1;
-      end else begin
-        if (handoff) begin
-          locator_q <= locator_stepped_q ? locator_plus_two_q : locator_plus_one_q;
-        end
-        locator_plus_one_q <= locator_q + 64'd1;
-      end
+  reg     [        63:0] locator_q;
+  reg     [SEGMENTS-2:0] locator_ones_q;
+  reg     [SEGMENTS-1:0] locator_carry;
+  integer                segment;
+
+  always @(*) begin
+    locator_carry[0] = 1'b1;
+    for (segment = 1; segment < SEGMENTS; segment = segment + 1) begin
+      locator_carry[segment] = locator_carry[segment-1] && locator_ones_q[segment-1];
     end
   end
 
-  always @(posedge clk) begin
-    locator_plus_two_q <= locator_q + 64'd2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locator_q      <= 64'd0;
+      locator_ones_q <= {(SEGMENTS - 1) {1'b0}};
+    end else if (reg_locator_we) begin
+      locator_q <= reg_locator_wdata;
+      for (segment = 0; segment < SEGMENTS - 1; segment = segment + 1) begin
+        locator_ones_q[segment] <= &reg_locator_wdata[segment*SEGMENT_W+:SEGMENT_W];
+      end
+    end else if (handoff) begin
+      for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
+        if (locator_carry[segment]) begin
+          locator_q[segment*SEGMENT_W+:SEGMENT_W] <=
+              locator_q[segment*SEGMENT_W+:SEGMENT_W] + SEGMENT_ONE;
+        end
+      end
+      for (segment = 0; segment < SEGMENTS - 1; segment = segment + 1) begin
+        if (locator_carry[segment]) begin
+          locator_ones_q[segment] <= locator_q[segment*SEGMENT_W+:SEGMENT_W] == SEGMENT_LAST;
+        end
+      end
+    end
   end
 
   assign idx_locator_next = locator_q;

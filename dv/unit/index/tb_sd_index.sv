@@ -24,7 +24,9 @@ module tb_sd_index;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam longint unsigned POOL_BASE = 64'h0000_4000_0000;
-  localparam longint unsigned LOCATOR_START = 64'h0000_0100_0000_0000;
+  // The locator starts 256 inserts below a carry through every 16-bit
+  // boundary of the counter.
+  localparam longint unsigned LOCATOR_START = 64'h00FF_FFFF_FFFF_FF00;
 
   // clock and reset
   logic clk = 1'b0;
@@ -1352,6 +1354,9 @@ module tb_sd_index;
     void'($urandom(seed));
     set_defaults();
     watchdog = 400000;
+    // carries that stop at the second and the third 16-bit segment
+    if (test_name == "index_errors") locator_start = 64'h0000_0000_0001_FF80;
+    if (test_name == "index_collide") locator_start = 64'h0000_0000_FFFF_FFF0;
     case (test_name)
       "index_random": test_random();
       "index_one_bucket": begin
