@@ -50,17 +50,24 @@ module sd_staging_checker (
   end
 
   logic [WORD_W-1:0] rel_prev[SD_NUM_STREAMS];
+  logic [WORD_W-1:0] wr_word_prev[SD_NUM_STREAMS];
   logic [SD_NUM_STREAMS-1:0] tok_prev;
   logic out_of_reset_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset_q <= 1'b0;
       tok_prev <= '0;
-      for (int s = 0; s < SD_NUM_STREAMS; s++) rel_prev[s] <= '0;
+      for (int s = 0; s < SD_NUM_STREAMS; s++) begin
+        rel_prev[s] <= '0;
+        wr_word_prev[s] <= '0;
+      end
     end else begin
       out_of_reset_q <= 1'b1;
       tok_prev <= tok_valid_q ? tok_mask_q : '0;
-      for (int s = 0; s < SD_NUM_STREAMS; s++) rel_prev[s] <= rel_q[s];
+      for (int s = 0; s < SD_NUM_STREAMS; s++) begin
+        rel_prev[s] <= rel_q[s];
+        wr_word_prev[s] <= wr_q[s][HALF_W-1:1];
+      end
     end
   end
 
@@ -75,11 +82,21 @@ module sd_staging_checker (
       assert property (@(posedge clk) disable iff (!rst_n) ahead[s] <= HALF_W'(MAX_AHEAD))
       else fail($sformatf("stream %0d write pointer passed its reservation", s));
 
-      // The release word only moves forward, except at the stream's rewind.
+      // Outside a rewind the release word moves forward and never passes the
+      // write word. It can step a whole ring onto the write word, which a
+      // half-range compare would read as a step back.
       a_release_forward :
       assert property (@(posedge clk) disable iff (!rst_n)
-          out_of_reset_q && !tok_prev[s] |-> WORD_W'(rel_q[s] - rel_prev[s]) < WORD_W'(SD_RING_WORDS))
-      else fail($sformatf("stream %0d release word moved back", s));
+          out_of_reset_q && !tok_prev[s] |->
+          WORD_W'(rel_q[s] - rel_prev[s]) <= WORD_W'(wr_word_prev[s] - rel_prev[s]))
+      else
+        fail($sformatf(
+             "stream %0d release word moved from %0d to %0d with the write word at %0d",
+             s,
+             rel_prev[s],
+             rel_q[s],
+             wr_word_prev[s]
+             ));
     end
   endgenerate
 
