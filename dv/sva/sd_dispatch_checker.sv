@@ -40,6 +40,7 @@ module sd_dispatch_checker (
     input logic [5:0] rec_free_tag,
     input logic dsp_blk_valid,
     input logic [3:0] dsp_blk_slot,
+    input logic dsp_blk_first,
     input logic dsp_blk_last,
     input logic [5:0] dsp_blk_tag,
     input logic [15:0] sha_buf_empty,
@@ -49,6 +50,8 @@ module sd_dispatch_checker (
     input logic [15:0] slot_final,
     input logic [5:0] slot_tag[16],
     input logic [3:0] slot_stream[16],
+    input logic [6:0] slot_seq[16],
+    input logic [16:0] slot_len[16],
     input logic [12:0] slot_rd[16]
 );
   /* verilator lint_off UNUSEDPARAM */
@@ -79,11 +82,20 @@ module sd_dispatch_checker (
   logic [5:0] arrival_q[$];
   int final_out_q[SD_NUM_STREAMS];
 
+  // finals started per stream, and blocks written per slot before the
+  // previous chunk of the stream started its final block
+  logic [6:0] finals_started_q[SD_NUM_STREAMS];
+  int early_q[SD_NUM_SLOTS];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
       arrival_q.delete();
-      for (int s = 0; s < SD_NUM_STREAMS; s++) final_out_q[s] <= 0;
+      for (int s = 0; s < SD_NUM_STREAMS; s++) begin
+        final_out_q[s] <= 0;
+        finals_started_q[s] <= '0;
+      end
+      for (int q = 0; q < SD_NUM_SLOTS; q++) early_q[q] <= 0;
     end else begin
       // each tag allocated once and freed once
       if (dsp_app0_valid && live_q[dsp_app0_tag])
@@ -120,6 +132,30 @@ module sd_dispatch_checker (
           fail($sformatf(
                "final block of tag %0d before the previous final block started", dsp_blk_tag));
         final_out_q[slot_stream[dsp_blk_slot]] <= 1;
+      end
+
+      // The early blocks of a chunk are a prefix, and they must end before
+      // block (length - 1) / 64, which holds the last byte.
+      begin
+        logic [6:0] started[SD_NUM_STREAMS];
+        for (int s = 0; s < SD_NUM_STREAMS; s++) started[s] = finals_started_q[s];
+        for (int q = 0; q < SD_NUM_SLOTS; q++)
+        if (sha_blk_start[q] && slot_final[q] && slot_valid[q])
+          started[slot_stream[q]] = started[slot_stream[q]] + 7'd1;
+        for (int s = 0; s < SD_NUM_STREAMS; s++) finals_started_q[s] <= started[s];
+      end
+      if (dsp_blk_valid) begin
+        automatic int q = int'(dsp_blk_slot);
+        automatic int early = dsp_blk_first ? 0 : early_q[q];
+        if (finals_started_q[slot_stream[q]] != slot_seq[q]) early++;
+        if (dsp_blk_last && early > (int'(slot_len[q]) - 1) / 64)
+          fail($sformatf(
+               "block %0d of tag %0d (length %0d) before the previous chunk started its final block",
+               early - 1,
+               dsp_blk_tag,
+               slot_len[q]
+               ));
+        early_q[q] <= early;
       end
     end
   end
@@ -228,5 +264,7 @@ bind sd_dispatch sd_dispatch_checker u_sd_dispatch_checker (
     .slot_final (u_builder.slot_final_q),
     .slot_tag   (u_builder.slot_tag_q),
     .slot_stream(u_builder.slot_stream_q),
+    .slot_seq   (u_builder.slot_seq_q),
+    .slot_len   (u_builder.slot_len_q),
     .slot_rd    (u_builder.slot_rd_q)
 );

@@ -64,7 +64,7 @@ module sd_block_builder (
 
   localparam [FILL_W-1:0] FULL_BLOCK = 7'd64;
   localparam [5:0] LAST_DATA_FINAL = 6'd55;
-  localparam [PTR_W-1:0] BLOCK_STAGED = 13'd64;
+  localparam [PTR_W-1:0] BLOCK_PTR = 13'd64;
   localparam [COUNT_W-1:0] COUNT_ONE = 3'd1;
   localparam [SEQ_W-1:0] SEQ_ONE = 7'd1;
   localparam [COOL_W-1:0] KILL_COOL = 2'd3;
@@ -103,22 +103,23 @@ module sd_block_builder (
   endgenerate
 
   // eligible slots
-  // A final block waits until the stream's previous chunk has started its own
-  // final block, which keeps a stream's digests close to record order.
+  // The block with a chunk's last byte, and any padding block after it, waits
+  // until the stream's previous chunk has started its final block, because
+  // records leave in cut order. An open chunk takes a block only with a byte
+  // staged beyond it, as an empty final beat can still close it there.
   reg [NSLOT-1:0] eligible;
   reg [NSLOT-1:0] slot_free;
   reg [PTR_W-1:0] remain;
   reg [PTR_W-1:0] staged;
-  reg last_block;
+  reg tail_block;
   always @* begin
     for (q = 0; q < NSLOT; q = q + 1) begin
       remain = slot_end_q[q] - slot_rd_q[q];
       staged = wr_byte[slot_stream_q[q]] - slot_rd_q[q];
-      last_block = slot_closed_q[q] &&
-          (slot_mark_q[q] || (remain[PTR_W-1:6] == 0 && remain[5:0] <= LAST_DATA_FINAL));
+      tail_block = slot_closed_q[q] && (slot_mark_q[q] || remain <= BLOCK_PTR);
       eligible[q] = slot_valid_q[q] && !slot_busy_q[q] && !slot_done_q[q] && sha_buf_empty[q] &&
-          !dsp_kill[q] && (slot_closed_q[q] || staged >= BLOCK_STAGED) &&
-          (!last_block || slot_seq_q[q] == fin_seq_q[slot_stream_q[q]]);
+          !dsp_kill[q] && (slot_closed_q[q] || staged > BLOCK_PTR) &&
+          (!tail_block || slot_seq_q[q] == fin_seq_q[slot_stream_q[q]]);
       slot_free[q] = !slot_valid_q[q] && slot_cool_q[q] == {COOL_W{1'b0}};
     end
   end

@@ -42,6 +42,7 @@ module tb_staging;
     bit digested;
     bit freed;
     int blocks_written;
+    int early_blocks;
     int blocks_started;
     int nblocks;
     bit final_started;
@@ -295,6 +296,8 @@ module tb_staging;
   int chunks_made;
   int blocks_checked;
   int finals_checked;
+  int tails_checked;
+  int tails_overlapped;
   int aborts_made;
   int aborts_beat_dropped;
   int aborts_beat_kept;
@@ -573,17 +576,26 @@ module tb_staging;
                ));
         end
       end
-      if (dsp_blk_last) begin
+      // tail blocks held behind the previous chunk's final block
+      begin
         chunk_c earlier = previous_chunk(chunk);
-        if (earlier != null && !(earlier.final_started && earlier.final_start_cycle < cycle)) begin
+        bit behind = earlier != null && !(earlier.final_started && earlier.final_start_cycle < cycle);
+        if (index < (chunk.len - 1) / BLOCK_BYTES) begin
+          if (behind) chunk.early_blocks++;
+        end else if (behind) begin
           fail($sformatf(
-               "final block of chunk %0d before chunk %0d started its final block",
+               "block %0d of chunk %0d (length %0d) before chunk %0d started its final block",
+               index,
                chunk.id,
+               chunk.len,
                earlier.id
                ));
+        end else begin
+          tails_checked++;
+          if (chunk.early_blocks != 0) tails_overlapped++;
         end
-        finals_checked++;
       end
+      if (dsp_blk_last) finals_checked++;
       chunk.blocks_written++;
       sha_full[q] = 1'b1;
       sha_full_last[q] = dsp_blk_last;
@@ -1153,6 +1165,16 @@ module tb_staging;
         sha_round = 60;
         for (int s = 0; s < 4; s++) add_files(s, 25, 0, 5000, MATCH_MIN, 3000);
       end
+      // a short END chunk after a long one, the tail lengths giving every
+      // kind of last block, padding-only ones included
+      "staging_tail_hold": begin
+        int tails[$] = '{1, 55, 56, 63, 64, 120, 128, 520, 1984, 2040, 2047};
+        tails.shuffle();
+        foreach (tails[i]) begin
+          streams[0].files.push_back(fixed_file('{$urandom_range(12000, 8192), tails[i]}, 1'b0));
+        end
+        for (int s = 1; s < 4; s++) add_files(s, 3, 2000, 9000, MATCH_MIN, 5000);
+      end
       // builder rate with every ring full and instant hashing
       "staging_throughput": begin
         sha_enabled = 1'b0;
@@ -1266,6 +1288,8 @@ module tb_staging;
            ));
     end
     if (reset_at != 0 && resets_made == 0) fail("reset not reached");
+    if (test_name == "staging_tail_hold" && tails_overlapped < 4)
+      fail($sformatf("only %0d short chunks hashed beside their predecessor", tails_overlapped));
     if (rate_to != 0) begin
       real rate;
       rate = real'(rate_bytes) / real'(rate_to - rate_from);
@@ -1280,6 +1304,8 @@ module tb_staging;
         aborts_made, drops_seen, kills_seen);
     $display("aborts with a node beat at the loop output %0d, one cycle after one %0d, resets %0d",
              aborts_beat_dropped, aborts_beat_kept, resets_made);
+    $display("%0d tail blocks checked, %0d chunks hashed beside their predecessor", tails_checked,
+             tails_overlapped);
     $display(
         "%0d bytes staged, %.3f bytes per cycle, %0d room stalls, %0d tag stalls, %0d read collisions",
         bytes_out, real'(bytes_out) / real'(cycle), room_stalls, tag_stalls, collisions);

@@ -4,7 +4,7 @@ STAGING_BIN := $(STAGING_BUILD)/Vtb_staging
 STAGING_SRCS := $(shell cat rtl/common/common.f rtl/staging/staging.f) \
 	dv/sva/sd_staging_checker.sv dv/sva/sd_dispatch_checker.sv dv/unit/staging/tb_staging.sv
 STAGING_TESTS := ring_full offsets tiny_files small_files abort_slot abort_fifo abort_rewind \
-	abort_reuse throughput reset rate
+	abort_reuse tail_hold throughput reset rate
 STAGING_SEEDS ?= 1 2 3 4
 
 $(STAGING_BIN): $(STAGING_SRCS) $(wildcard rtl/include/*.vh)
