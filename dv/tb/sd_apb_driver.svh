@@ -52,6 +52,41 @@ class sd_apb_driver;
     busy = 0;
   endtask
 
+  // Writes with no idle cycle between them, each setup phase right after the
+  // previous access phase.
+  task write_burst(input bit [11:0] addr[$], input bit [31:0] data[$], output bit slverr[$]);
+    while (busy) @(posedge vif.clk);
+    busy = 1;
+    slverr.delete();
+    foreach (addr[i]) begin
+      @(posedge vif.clk);
+      #1;
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b1;
+      vif.paddr = addr[i];
+      vif.pwdata = data[i];
+      vif.pstrb = 4'hF;
+      vif.pprot = 3'($urandom);
+      @(posedge vif.clk);
+      #1;
+      vif.penable = 1'b1;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.pready) begin
+          slverr.push_back(vif.pslverr);
+          break;
+        end
+        @(posedge vif.clk);
+        #1;
+      end
+    end
+    @(posedge vif.clk);
+    #1;
+    idle();
+    busy = 0;
+  endtask
+
   task write(input bit [11:0] addr, input bit [31:0] data, output bit slverr);
     bit [31:0] unused;
     access(1'b1, addr, data, 4'hF, unused, slverr);

@@ -76,6 +76,8 @@ class sd_axis_source;
   longint        last_accept_cycle;
   longint        release_cycle [SD_NUM_STREAMS];
   longint        accept_count  [SD_NUM_STREAMS];
+  bit            log_accepts;
+  longint        accept_cycles [SD_NUM_STREAMS][$];
 
   function new(sd_vif_t vif, sd_scoreboard sb);
     this.vif = vif;
@@ -235,6 +237,7 @@ class sd_axis_source;
       note($sformatf("beat of stream %0d with %0d bytes, TLAST %0d, accepted in the drop state at cycle %0d (abort cycle %0d)",
                      s, present_bytes, present_last, cycle, abort_cycle[s]));
     end else begin
+      if (log_accepts) accept_cycles[s].push_back(cycle);
       sb.accept(s, present_packed, present_bytes, present_last);
     end
     presenting = 0;

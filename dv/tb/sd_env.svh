@@ -77,14 +77,25 @@ class sd_env;
 
   // Reset
 
+  // The agents look at rst_n one time unit after each rising edge. Raising
+  // it two units after the edge keeps even a one-cycle reset visible to them.
   task reset_block(int low_cycles);
     @(posedge vif.clk);
     #3;
+    reset_enter();
+    repeat (low_cycles) @(posedge vif.clk);
+    #2;
+    reset_leave();
+  endtask
+
+  // The two halves of reset_block, for tests that place the edges themselves
+  function void reset_enter();
     vif.rst_n = 1'b0;
     for (int s = 0; s < SD_NUM_STREAMS; s++) source.flush(s);
     sb.reset_streams();
-    repeat (low_cycles) @(posedge vif.clk);
-    #1;
+  endfunction
+
+  function void reset_leave();
     vif.rst_n = 1'b1;
     mem.read_bursts = 0;
     mem.write_bursts = 0;
@@ -92,7 +103,7 @@ class sd_env;
     mem.read_errors = 0;
     mem.write_errors = 0;
     free_pushes = 0;
-  endtask
+  endfunction
 
   // Configuration, as software does it
 
@@ -157,7 +168,12 @@ class sd_env;
     free_pushes = 0;
     for (int i = 0; i < cfg.free_initial; i++) begin
       push_free(refused);
-      if (refused) fail($sformatf("FREE_PUSH refused with %0d addresses pushed", i));
+      if (refused) begin
+        bit [31:0] level;
+        apb.read_ok(SD_REG_FREE_LEVEL, level);
+        fail($sformatf("FREE_PUSH of %012h refused with %0d addresses pushed, FREE_LEVEL %0d", next_free,
+                       i, level));
+      end
     end
   endtask
 

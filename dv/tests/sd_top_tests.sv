@@ -595,15 +595,21 @@ package sd_top_tests_pkg;
       note($sformatf("reset after %0d records", env.sink.records_taken));
 
       // The block leaves reset on the second edge after rst_n rises. The beat
-      // and the register read are both presented right after that edge.
+      // and the register read are both presented right after that edge. The
+      // free-list refill is stopped first, so the reset cuts none of its reads.
+      c.free_refill = 0;
+      while (env.free_lock || env.apb.busy) @(posedge vif.clk);
       env.reset_block($urandom_range(20, 1));
       fill_with_repeats(data, scaled(32 * 1024));
       env.source.hold[s] = 1;
       env.source.send(s, make_instance(data, sd_seg_policy::mixed()));
       if ($test$plusargs("straddle")) begin
+        bit slverr;
         note("register read set up in the last cycle of reset");
-        env.apb.read_ok(SD_REG_ID, id);
+        env.apb.read(SD_REG_ID, id, slverr);
+        if (!slverr) fail("read set up in reset completed without PSLVERR");
         env.source.hold[s] = 0;
+        env.apb.read_ok(SD_REG_ID, id);
       end else begin
         @(posedge vif.clk);
         #2;
@@ -616,6 +622,7 @@ package sd_top_tests_pkg;
       if (vif.s_axis_tready) fail("TREADY high before CTRL.ENABLE");
 
       // software clears the index before enabling again
+      c.free_refill = 1;
       c.randomize_index();
       env.configure(c);
       multi_traffic(scaled(160 * 1024), 1);
