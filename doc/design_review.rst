@@ -112,9 +112,9 @@ case, and says so where none does yet.
      - Random data mostly misses. Entries held through their write response
        keep only 8 to 12 reads outstanding.
      - serious, missed target
-     - 16 probe entries plus 8 write-back entries that keep the bucket locked
-       and take part in merges.
-     - index unit bench test index_inflight (reads in flight at 300 cycles with chains and misses); see the known issues for all-miss traffic
+     - 16 probe entries plus write-back entries that keep the bucket locked
+       and take part in merges (16 in the build, see the covering tests).
+     - index unit bench tests index_inflight and index_inflight_miss (reads in flight at 300 cycles with chains, and with all misses); top-level test inflight. All-miss traffic kept only about 8.7 reads in flight with 8 write-back entries, so the block has 16
    * - S1
      - The chunking rules are taken from the plan, and the reference model is
        written from the same rules. If the deployed software chunker uses
