@@ -1168,10 +1168,17 @@ module tb_staging;
       // a short END chunk after a long one, the tail lengths giving every
       // kind of last block, padding-only ones included
       "staging_tail_hold": begin
-        int tails[$] = '{1, 55, 56, 63, 64, 120, 128, 520, 1984, 2040, 2047};
+        int tails[$] = '{1, 55, 56, 63, 64, 64, 120, 128, 520, 1984, 2040, 2047};
         tails.shuffle();
         foreach (tails[i]) begin
-          streams[0].files.push_back(fixed_file('{$urandom_range(12000, 8192), tails[i]}, 1'b0));
+          file_c file = fixed_file('{8 * $urandom_range(1500, 1024), tails[i]}, 1'b0);
+          // A tail of whole blocks closes on an empty final beat, a beat
+          // after its last block is staged.
+          if (tails[i] % BLOCK_BYTES == 0) begin
+            file.zero_final = 1'b1;
+            file.nbeats = int'(file.len / 8) + 1;
+          end
+          streams[0].files.push_back(file);
         end
         for (int s = 1; s < 4; s++) add_files(s, 3, 2000, 9000, MATCH_MIN, 5000);
       end
