@@ -563,13 +563,29 @@ left in the chunk:
 Final-block rule
 ~~~~~~~~~~~~~~~~
 
-A final block is not built before the previous chunk of the same stream has
-started its final block in the SHA bank. The builder counts the finals started
-per stream (``fin_seq``) and builds a final block only when the sequence number
-of the slot equals that count. Records leave in cut order, and finishing a
-short chunk ahead of a long one gains nothing. The rule keeps the wait for
+The block that holds the last byte of a chunk, and the padding-only block after
+it if there is one, is not built before the previous chunk of the same stream
+has started its final block in the SHA bank. For a chunk of L bytes these are
+block (L - 1) / 64 and the blocks after it. The builder counts the finals
+started per stream (``fin_seq``) and builds such a block only when the sequence
+number of the slot equals that count. Records leave in cut order, and finishing
+a short chunk ahead of a long one gains nothing. The rule keeps the wait for
 order to about two blocks (R11), while all other blocks of the two chunks still
-overlap. It also makes the finals of a stream complete in sequence order, which
+overlap. For example, a 2040-byte END chunk behind a 12 KiB chunk hashes blocks
+0 to 30 beside the long chunk. Block 31 holds bytes 1984 to 2039 and the 0x80
+byte, and it waits with the padding block until the long chunk has started its
+final block.
+
+Holding only the final block is not enough. When the last data block holds 56
+to 64 bytes, the padding needs a block of its own, and the block with the last
+byte would start up to a ring's worth of blocks before the record can leave.
+The latency is counted from that block.
+
+A chunk that is still open takes a block only when more than 64 bytes are
+staged beyond its read position, because its close can still come on a final
+beat without bytes, and then those 64 bytes would be its last block.
+
+The rule also makes the finals of a stream complete in sequence order, which
 lets the builder count live chunks with a per-stream counter of finals built
 (``rd_seq``).
 

@@ -97,10 +97,14 @@ case, and says so where none does yet.
      - C1 is cut with 4 KiB unhashed and C2 of 2 KiB hashes in a second slot.
        C2's record waits for C1 far beyond 600 cycles.
      - serious, missed target
-     - A chunk's final block is not started before the previous chunk of the
-       stream has started its final block. Latency is measured from the start
-       of the block that holds the last byte.
-     - TBD
+     - The block that holds a chunk's last byte, and any padding block after
+       it, is not started before the previous chunk of the stream has started
+       its final block. The plan held only the final block, which let the
+       block with the last byte start thousands of cycles early when the
+       padding needed its own block. Latency is measured from the start of the
+       block that holds the last byte.
+     - staging unit bench test tail_hold (rule checked on every block by the
+       bench and the dispatch checker); top-level test latency on both builds
    * - R12
      - Gear stage: table access, a 64-bit add, the masked zero test and the cut
        select leave about 140 ps for the RAM.
