@@ -39,9 +39,11 @@ package sd_ctrl_tests_pkg;
     longint          full_writes;
     longint          link_writes;
     longint unsigned full_write_addresses[$];
+    longint          full_write_cycles   [$];
     longint          ar_cycles           [$];
     int              aw_lengths          [$];
     longint unsigned aw_addresses        [$];
+    longint          aw_cycles           [$];
     bit              w_full;
 
     // interrupt, reset and stray transfers
@@ -67,6 +69,7 @@ package sd_ctrl_tests_pkg;
       full_writes = 0;
       link_writes = 0;
       full_write_addresses.delete();
+      full_write_cycles.delete();
       ar_cycles.delete();
       irq_rises.delete();
       stray_cycles = 0;
@@ -116,6 +119,7 @@ package sd_ctrl_tests_pkg;
           if (vif.cycle >= 1) check_quiet();
           aw_lengths.delete();
           aw_addresses.delete();
+          aw_cycles.delete();
           w_full = 1;
           last_irq = 0;
           continue;
@@ -143,6 +147,7 @@ package sd_ctrl_tests_pkg;
         if (vif.m_axi_awvalid && vif.m_axi_awready) begin
           aw_lengths.push_back(int'(vif.m_axi_awlen));
           aw_addresses.push_back(longint'(vif.m_axi_awaddr));
+          aw_cycles.push_back(vif.cycle);
         end
         if (vif.m_axi_wvalid && vif.m_axi_wready && aw_lengths.size() > 0) begin
           if (vif.m_axi_wstrb != 16'hFFFF) w_full = 0;
@@ -150,10 +155,12 @@ package sd_ctrl_tests_pkg;
             if (aw_lengths[0] == 7 && w_full) begin
               full_writes++;
               full_write_addresses.push_back(aw_addresses[0]);
+              full_write_cycles.push_back(aw_cycles[0]);
             end
             if (aw_lengths[0] == 0) link_writes++;
             void'(aw_lengths.pop_front());
             void'(aw_addresses.pop_front());
+            void'(aw_cycles.pop_front());
             w_full = 1;
           end
         end
@@ -179,7 +186,7 @@ package sd_ctrl_tests_pkg;
       case (name)
         "regs", "counters", "irq", "reset_alone", "reset_first_cycle", "reset_ports",
             "abort_idle", "abort_twice", "abort_stalled", "abort_digest", "abort_two_instances",
-            "aborts16", "release_edge", "config_busy":
+            "aborts16", "release_edge", "config_busy", "free_push_spill":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -208,6 +215,7 @@ package sd_ctrl_tests_pkg;
         "aborts16":            aborts16();
         "release_edge":        release_edge();
         "config_busy":         config_busy();
+        "free_push_spill":     free_push_spill();
         default:               fail({"unknown test ", name});
       endcase
     endtask
@@ -475,11 +483,10 @@ package sd_ctrl_tests_pkg;
 
     // Abort of one stream that stops its source, waits for the ABORT record
     // and releases the stream again.
-    task abort_and_release(int s, bit stop_first = 1);
+    task abort_and_release(int s);
       bit [15:0] mask = 16'(1) << s;
-      if (stop_first) env.source.hold[s] = 1;
-      env.apb.write_ok(SD_REG_ABORT, 32'(mask));
       env.source.hold[s] = 1;
+      env.apb.write_ok(SD_REG_ABORT, 32'(mask));
       env.source.flush(s);
       env.wait_stream_drained(s);
       env.apb.write_ok(SD_REG_RELEASE, 32'(mask));
@@ -1006,6 +1013,126 @@ package sd_ctrl_tests_pkg;
       env.free_pushes++;
       env.free_lock = 0;
     endtask
+
+    // A FREE_PUSH_HI write placed cycle by cycle around the moment a spill
+    // takes a bucket, first with room in the list, then with the list full.
+    // The take is dated by the spill's whole-bucket write, which follows it.
+    // With room every push must land. With a full list the pushes before the
+    // take are refused and those after it land, with one change-over. In
+    // every round FREE_LEVEL must equal pushes less spills, and each spill
+    // must write the bucket at the head of the list.
+    localparam int PUSH_WINDOW = 18;
+
+    task free_push_spill();
+      sd_cfg c = new();
+      int s = $urandom_range(14, 0);
+      int inserts = 0;
+      longint offset = 0;
+      longint last_refused = -1000;
+      longint first_taken = 1000;
+      int refused = 0;
+      int taken = 0;
+      longint unsigned pushed[$];
+
+      top.small_chunks(c);
+      c.randomize_index();
+      c.bucket_bits = 0;
+      c.chain_limit = 255;
+      c.free_initial = 0;
+      c.free_refill = 0;
+      c.exact_index = 1;
+      steady_memory(30);
+      env.sink.ready_percent = 100;
+      env.source.idle_percent = 0;
+      top.bring_up(c);
+      for (int i = 0; i < 12; i++) push_counted(pushed);
+
+      for (int round = 0; round <= 2 * PUSH_WINDOW; round++) begin
+        bit full = round > PUSH_WINDOW;
+        int shift = round == 0 ? 0 : (round - 1) % PUSH_WINDOW - PUSH_WINDOW + 2;
+        int reads;
+        int writes;
+        longint anchor;
+        longint start;
+        bit [31:0] level;
+
+        // inserts until the last bucket is full, so the next digest spills
+        while (inserts < 3 || (inserts - 3) % 3 != 0) begin
+          one_chunk(s);
+          inserts++;
+        end
+        if (full) while (pushed.size() - watch.full_writes < SD_FREE_DEPTH) push_counted(pushed);
+
+        // the spill reads the whole chain, one bucket more than spills so far
+        reads = watch.ar_cycles.size() + 1 + int'(watch.full_writes);
+        writes = int'(watch.full_writes);
+        start = vif.cycle;
+        send_random(s, $urandom_range(1500, 200), sd_seg_policy::full());
+        while (watch.ar_cycles.size() < reads) begin
+          @(posedge vif.clk);
+          #2;
+          if (vif.cycle - start > 50000) fail("the chain was not read");
+        end
+        anchor = watch.ar_cycles[reads-1];
+        if (round == 0) begin
+          while (watch.full_write_cycles.size() == writes) @(posedge vif.clk);
+          offset = watch.full_write_cycles[writes] - anchor;
+          note($sformatf("whole-bucket write %0d cycles after the last bucket read", offset));
+        end else begin
+          bit slverr;
+          longint at = anchor + offset + shift;
+          env.apb.write_ok(SD_REG_FREE_PUSH_LO, env.next_free[31:0]);
+          write_at(at, SD_REG_FREE_PUSH_HI, {16'h0, env.next_free[47:32]}, slverr);
+          if (!slverr) book_push(pushed);
+          else if (!full) fail($sformatf("push refused with room in the list, %0d cycles from the write", shift));
+          if (full) begin
+            if (slverr) begin
+              refused++;
+              if (shift > last_refused) last_refused = shift;
+            end else begin
+              taken++;
+              if (shift < first_taken) first_taken = shift;
+            end
+          end
+        end
+        env.wait_drained();
+        inserts++;
+        if (watch.full_writes != writes + 1) fail($sformatf("round %0d: %0d spills", round, watch.full_writes - writes));
+        if (watch.full_write_cycles[writes] - anchor != offset)
+          fail($sformatf("round %0d: whole-bucket write %0d cycles after the last read, earlier rounds %0d", round,
+                         watch.full_write_cycles[writes] - anchor, offset));
+        env.apb.read_ok(SD_REG_FREE_LEVEL, level);
+        if (longint'(level) != pushed.size() - watch.full_writes)
+          fail($sformatf("round %0d: FREE_LEVEL %0d after %0d pushes and %0d spills", round, level, pushed.size(),
+                         watch.full_writes));
+        foreach (watch.full_write_addresses[i])
+          if (watch.full_write_addresses[i] != pushed[i])
+            fail($sformatf("spill %0d wrote bucket %012h, list head was %012h", i, watch.full_write_addresses[i],
+                           pushed[i]));
+      end
+      note($sformatf("full list: %0d pushes refused up to %0d cycles from the write, %0d taken from %0d", refused,
+                     last_refused, taken, first_taken));
+      if (refused == 0 || taken == 0) fail("the pushes into a full list did not straddle the take");
+      if (last_refused >= first_taken) fail("a push into the full list was refused after one had landed");
+      env.finish();
+    endtask
+
+    task push_counted(ref longint unsigned pushed[$]);
+      bit refused;
+      longint unsigned addr = env.next_free;
+      env.push_free(refused);
+      if (refused) fail("FREE_PUSH refused with room in the list");
+      pushed.push_back(addr);
+    endtask
+
+    // The bookkeeping of env.push_free for a push the test wrote itself
+    function void book_push(ref longint unsigned pushed[$]);
+      sd_model_audit_allow(env.next_free);
+      env.sb.free_backlog.push_back(env.next_free);
+      pushed.push_back(env.next_free);
+      env.next_free += 128;
+      env.free_pushes++;
+    endfunction
 
     // ------------------------------------------------------------------
     // irq
@@ -1812,7 +1939,7 @@ package sd_ctrl_tests_pkg;
           if (vif.cycle - start > 200000) fail("the second instance never opened");
         end
         #2;
-        abort_and_release(s, 1);
+        abort_and_release(s);
         marker = last_abort(s);
         if (marker == null) fail("no ABORT record");
         if (marker.count == 2) two_counts++;
