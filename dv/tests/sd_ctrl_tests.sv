@@ -2008,10 +2008,20 @@ package sd_ctrl_tests_pkg;
         if (round % 2 == 0) send_random(s, 6000, trickle);
         else for (int k = 0; k < 1500; k++) send_random(s, $urandom_range(3, 1), trickle);
         cycles($urandom_range(1500, 200));
-        env.apb.write_ok(SD_REG_ABORT, 32'(mask));
-        cycles($urandom_range(600, 50));
         earlier = env.source.beats_dropped_at_release;
-        env.apb.write_ok(SD_REG_RELEASE, 32'(mask));
+        if (round % 4 == 3) begin
+          // drop state of two cycles, ABORT record still to come
+          bit [11:0] addresses[$] = '{SD_REG_ABORT, SD_REG_RELEASE};
+          bit [31:0] values[$] = '{32'(mask), 32'(mask)};
+          bit errors[$];
+          env.apb.write_burst(addresses, values, errors);
+          if (errors[0] || errors[1]) fail("PSLVERR on ABORT and RELEASE back to back");
+        end else begin
+          env.apb.write_ok(SD_REG_ABORT, 32'(mask));
+          cycles(round % 4 == 1 ? $urandom_range(4, 1) : $urandom_range(600, 50));
+          env.apb.write_ok(SD_REG_RELEASE, 32'(mask));
+        end
+        cycles(2);
         note($sformatf("round %0d: %s beat taken in the access phase of RELEASE", round,
                        env.source.beats_dropped_at_release > earlier ? "a" : "no"));
         env.wait_drained();
