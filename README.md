@@ -48,21 +48,61 @@ libcrypto headers (`libssl-dev`).
 
 | Command | What it does |
 | --- | --- |
-| `make test` | reference model self-test, unit benches and top-level tests |
+| `make test` | reference model self-test, unit benches and top-level tests of both builds |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, fails on latches, loops and bad nets |
-| `make synth` | ASAP7 synthesis with the OpenROAD flow and slow-corner timing |
+| `make perf` | throughput, latency, reads in flight and ring stress at the top level |
+| `make mutants` | the planted-fault table of `doc/mutants.rst` against the unit benches |
+| `make synth` | ASAP7 synthesis with the OpenROAD flow and slow-corner timing (needs `FLOW_HOME`) |
 | `make model` | Murphi models of the index protocol (needs `rumur`) |
 
-CI runs `.ci/run`, which installs the packages it needs and runs lint, elab and
-test.
+A single test runs by name, for example `make top_gear_single_random` or
+`make unit-staging`. Logs go to `build/logs` and verdicts to `build/results`.
+CI runs `.ci/run`, which installs the packages it needs and runs lint, elab,
+test and the mutant shares of every unit.
 
 ## Measured results
 
-No figure has been measured yet.
+Targets are the customer's. Each figure names the make target that measured it.
+
+| Figure | Target | Rabin | Gear | Measured by |
+| --- | --- | --- | --- | --- |
+| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.984 | 7.972 | `make top_rabin_perf16`, `make top_gear_perf16` |
+| single stream, bytes per cycle | at least 0.48 | 0.746 | 0.756 | `make top_rabin_perf1`, `make top_gear_perf1` |
+| latency, block with the last byte to record out, first-bucket hits, 200-cycle memory, worst cycles | at most 600 | 485 | 485 | `make top_rabin_latency`, `make top_gear_latency` |
+| mean bucket reads in flight while probes wait, 300-cycle memory, chains and misses | 16 | 15.54 | 15.43 | `make top_rabin_inflight`, `make top_gear_inflight` |
+| same, all misses, index alone | 16 | 15.36 | | `make unit-index` (test `index_inflight_miss`) |
+| SHA-256 cycles per block, back to back in one slot | 130 | 130 | | `make unit-sha` |
+
+Throughput counts kept input bytes over a steady window of 200,000 cycles
+with every record checked. The figures are from seed 1.
+
+`make synth` (Rabin build, commit 914ae9a) maps the whole block to ASAP7 with
+the stock OpenROAD flow and times the netlist with OpenSTA at the slow corner
+and 575 MHz, before placement, with an ideal clock and no wire load, on data
+pins only. The worst slack is +233.8 ps with no failing path, and the netlist
+has 457,300 cells. The worst path runs from the staging exit stage into a ring
+RAM. The Gear build was not synthesized as a whole, only its boundary loop
+(worst slack +335 ps).
 
 ## Known issues
 
-- The chunking parameters (polynomial, Gear table, start state, match test)
-  have not been checked against the deployed software chunker, because no cut
-  lists from it are available.
+- The chunking parameters (the polynomial, start state, match test and size
+  rules) are the plan's. They have not been checked against the deployed
+  software chunker, because no cut lists from it are available. Until they
+  are, boundaries may differ from stored data although every test passes.
+- Bucket reads in flight average 15.5, not 16, while probes wait at 300
+  cycles of latency. Every probe entry is busy, and about ten cycles per probe
+  go to the response pipeline, posting and the compare stages.
+- Planted fault m31 of `doc/mutants.rst` survives: a write-back entry freed
+  before the poster has taken its result is not caught by the index bench.
+  m03 is waived with its reason in the same document.
+- At most four ABORT records of one stream can wait for a chunk tag. A fifth
+  ABORT write to that stream before they leave is not supported, and only a
+  bound assertion catches it.
+- No layout has been run (`make pnr` does not exist yet). The SHA-256 bank
+  alone is about 146,000 cells, so layout must go per unit or at reduced size.
+- Coverage and formal targets are not part of CI yet.
+- The index bench's image audit rejects CHAIN_LIMIT 0, so `index_random` with
+  `+chain_limit=0` fails in the bench although the design's results match the
+  model. The register file refuses CHAIN_LIMIT 0 anyway.
