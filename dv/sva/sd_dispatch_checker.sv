@@ -268,3 +268,155 @@ bind sd_dispatch sd_dispatch_checker u_sd_dispatch_checker (
     .slot_len   (u_builder.slot_len_q),
     .slot_rd    (u_builder.slot_rd_q)
 );
+
+// ===========================================================================
+// Properties shared with the formal proofs in dv/formal. The proofs follow one
+// tag or one chunk chosen by the solver, and these checks follow all of them.
+// ===========================================================================
+
+// Tag pool ownership
+module sd_tag_pool_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] dsp_pool_take,
+    input logic       dsp_pool_put0_valid,
+    input logic [5:0] dsp_pool_put0_tag,
+    input logic       dsp_pool_put1_valid,
+    input logic [5:0] dsp_pool_put1_tag,
+    input logic [5:0] dsp_pool_head0,
+    input logic [5:0] dsp_pool_head1,
+    input logic [6:0] dsp_pool_count
+);
+
+  localparam int NUM_TAGS = 64;
+
+  logic [NUM_TAGS-1:0] held_q;
+  wire take0 = dsp_pool_take != 2'd0;
+  wire take1 = dsp_pool_take == 2'd2;
+  wire [6:0] put_count = 7'(dsp_pool_put0_valid) + 7'(dsp_pool_put1_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      if (dsp_pool_put0_valid) held_q[dsp_pool_put0_tag] <= 1'b0;
+      if (dsp_pool_put1_valid) held_q[dsp_pool_put1_tag] <= 1'b0;
+      if (take0) held_q[dsp_pool_head0] <= 1'b1;
+      if (take1) held_q[dsp_pool_head1] <= 1'b1;
+    end
+  end
+
+  // user side, assumed in the proof
+  a_pool_take_available :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_pool_take != 2'd3 && 7'(dsp_pool_take) <= dsp_pool_count)
+  else $error("more tags taken than the pool holds");
+
+  a_pool_put_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!dsp_pool_put0_valid || held_q[dsp_pool_put0_tag]) &&
+      (!dsp_pool_put1_valid || held_q[dsp_pool_put1_tag]))
+  else $error("tag returned to the pool twice");
+
+  a_pool_put_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_pool_put0_valid && dsp_pool_put1_valid |-> dsp_pool_put0_tag != dsp_pool_put1_tag)
+  else $error("one tag returned on both ports");
+
+  a_pool_put_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_pool_count + put_count <= 7'(NUM_TAGS))
+  else $error("more tags returned than are out");
+
+  // pool side, proven
+  a_pool_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!take0 || !held_q[dsp_pool_head0]) && (!take1 || !held_q[dsp_pool_head1]))
+  else $error("tag handed out while it is held");
+
+  a_pool_take_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) take1 |-> dsp_pool_head0 != dsp_pool_head1)
+  else $error("one tag handed out twice in a cycle");
+
+  a_pool_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(dsp_pool_count) + $countones(held_q) == NUM_TAGS)
+  else $error("pool count %0d with %0d tags held", dsp_pool_count, $countones(held_q));
+
+endmodule
+
+bind sd_tag_pool sd_tag_pool_checker u_sd_tag_pool_checker (.*);
+
+// Grant queue order
+module sd_grant_order_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       chunk_new,
+    input logic [5:0] tag_a,
+    input logic       grant_go,
+    input logic       grant_skip,
+    input logic [5:0] grant_tag,
+    input logic       dsp_app0_valid,
+    input logic [5:0] dsp_app0_tag,
+    input logic       dsp_app1_valid,
+    input logic [5:0] dsp_app1_tag,
+    input logic       rec_free_valid,
+    input logic [5:0] rec_free_tag
+);
+
+  localparam int NUM_TAGS = 64;
+
+  logic [5:0] waiting_q[$];
+  logic [NUM_TAGS-1:0] appended_q;
+  logic order_error_q;
+  logic empty_error_q;
+  int depth_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q.delete();
+      appended_q <= '0;
+      order_error_q <= 1'b0;
+      empty_error_q <= 1'b0;
+      depth_q <= 0;
+    end else begin
+      if (rec_free_valid) appended_q[rec_free_tag] <= 1'b0;
+      if (dsp_app0_valid) appended_q[dsp_app0_tag] <= 1'b1;
+      if (dsp_app1_valid) appended_q[dsp_app1_tag] <= 1'b1;
+
+      order_error_q <= 1'b0;
+      empty_error_q <= 1'b0;
+      if (grant_go || grant_skip) begin
+        if (waiting_q.size() == 0) begin
+          empty_error_q <= 1'b1;
+        end else begin
+          if (waiting_q[0] != grant_tag) begin
+            $display("grant queue: tag %0d left ahead of tag %0d", grant_tag, waiting_q[0]);
+            order_error_q <= 1'b1;
+          end
+          void'(waiting_q.pop_front());
+        end
+      end
+      if (chunk_new) waiting_q.push_back(tag_a);
+      depth_q <= waiting_q.size();
+    end
+  end
+
+  a_grant_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_error_q)
+  else $error("grant queue out of arrival order");
+
+  a_grant_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty_error_q)
+  else $error("grant or skip with no chunk waiting");
+
+  // record side, assumed in the proof
+  a_free_appended :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_free_valid |-> appended_q[rec_free_tag])
+  else $error("tag %0d freed without an append", rec_free_tag);
+
+  a_grant_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) depth_q <= NUM_TAGS)
+  else $error("%0d chunks waiting for a grant", depth_q);
+
+endmodule
+
+bind sd_dispatch sd_grant_order_checker u_sd_grant_order_checker (.*);

@@ -104,3 +104,59 @@ bind sd_issue sd_issue_checker u_sd_issue_checker (
     .iss_data       (iss_data),
     .front_idle     (front_idle)
 );
+
+// ===========================================================================
+// Properties shared with the formal proofs in dv/formal. The proof follows one
+// stream chosen by the solver, and this check follows all sixteen.
+// ===========================================================================
+
+// Round-robin bound: a stream that has a beat, ring room, tag room and no hold
+// or abort for 23 cycles in a row is picked in one of them.
+module sd_issue_fair_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] abort_hit,
+    input logic [15:0] ing_queue_ready,
+    input logic [15:0] stg_room,
+    input logic        dsp_tag_room,
+    input logic [15:0] dsp_hold,
+    input logic [15:0] grant
+);
+
+  localparam int WAIT_MAX = 22;
+
+  wire [15:0] ready = ing_queue_ready & stg_room & ~dsp_hold & ~abort_hit & {16{dsp_tag_room}};
+  logic [4:0] wait_q[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 16; s++) wait_q[s] <= '0;
+    end else begin
+      for (int s = 0; s < 16; s++) begin
+        if (ready[s] && !grant[s]) begin
+          if (wait_q[s] != 5'd31) wait_q[s] <= wait_q[s] + 5'd1;
+        end else begin
+          wait_q[s] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 16; s++) begin : g_stream
+    a_pick_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q[s] <= 5'(WAIT_MAX))
+    else $error("stream %0d ready for %0d cycles without a pick", s, wait_q[s]);
+  end
+
+endmodule
+
+bind sd_issue sd_issue_fair_checker u_sd_issue_fair_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .abort_hit      (abort_hit),
+    .ing_queue_ready(ing_queue_ready),
+    .stg_room       (stg_room),
+    .dsp_tag_room   (dsp_tag_room),
+    .dsp_hold       (dsp_hold),
+    .grant          (grant)
+);

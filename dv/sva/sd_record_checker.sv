@@ -249,3 +249,52 @@ bind sd_record sd_record_checker u_sd_record_checker (
     .fmt_done        (fmt_done),
     .prep_valid      (prep_valid_q)
 );
+
+// ===========================================================================
+// Properties shared with the formal proofs in dv/formal. The proof follows one
+// stream chosen by the solver, and this check follows all sixteen.
+// ===========================================================================
+
+// Round-robin bound: a stream whose head stays ready is passed over by at most
+// 15 picks of other streams.
+module sd_record_fair_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] stream_ready,
+    input logic        pick,
+    input logic [ 3:0] grant_stream
+);
+
+  localparam int PASS_MAX = 15;
+
+  logic [4:0] passed_q[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 16; s++) passed_q[s] <= '0;
+    end else begin
+      for (int s = 0; s < 16; s++) begin
+        if (!stream_ready[s] || (pick && grant_stream == 4'(s))) begin
+          passed_q[s] <= '0;
+        end else if (pick && passed_q[s] != 5'd31) begin
+          passed_q[s] <= passed_q[s] + 5'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 16; s++) begin : g_stream
+    a_pick_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q[s] <= 5'(PASS_MAX))
+    else $error("ready stream %0d passed over %0d times", s, passed_q[s]);
+  end
+
+endmodule
+
+bind sd_record sd_record_fair_checker u_sd_record_fair_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .stream_ready(stream_ready),
+    .pick        (pick),
+    .grant_stream(grant_stream)
+);

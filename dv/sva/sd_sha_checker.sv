@@ -277,3 +277,218 @@ module sd_sha_checker (
 endmodule
 
 bind sd_sha_bank sd_sha_checker u_sd_sha_checker (.*);
+
+// ===========================================================================
+// Properties shared with the formal proofs in dv/formal. The engine proof
+// assumes the dispatch and bank rules checked here, and the bank proof assumes
+// the engine rule that the engine proof shows.
+// ===========================================================================
+
+// Slot ownership in one engine
+module sd_sha_engine_proof_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] sha_buf_we,
+    input logic       dsp_blk_first,
+    input logic       dsp_blk_last,
+    input logic [5:0] dsp_blk_tag,
+    input logic [1:0] dsp_slot_kill,
+    input logic [1:0] sha_buf_empty,
+    input logic [1:0] sha_blk_start,
+    input logic       sha_engine_dig_valid,
+    input logic       sha_engine_dig_slot,
+    input logic [5:0] sha_engine_dig_tag,
+    input logic       sha_engine_dig_take,
+    input logic [1:0] sha_engine_dig_release
+);
+
+  logic [1:0] owned_q;
+  logic [1:0] closed_q;
+  logic [5:0] tag_q[2];
+  logic [1:0] full_q;
+  logic [1:0] full_last_q;
+  logic [1:0] final_started_q;
+  logic [1:0] sent_q;
+  logic running_q;
+
+  wire [1:0] write = sha_buf_we & ~dsp_slot_kill;
+  wire [1:0] take = sha_engine_dig_take ? 2'b01 << sha_engine_dig_slot : 2'b00;
+  wire offered = sha_engine_dig_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+      closed_q <= '0;
+      full_q <= '0;
+      full_last_q <= '0;
+      final_started_q <= '0;
+      sent_q <= '0;
+      running_q <= 1'b0;
+      tag_q[0] <= '0;
+      tag_q[1] <= '0;
+    end else begin
+      running_q <= 1'b1;
+      for (int s = 0; s < 2; s++) begin
+        if (dsp_slot_kill[s] || sha_engine_dig_release[s]) begin
+          owned_q[s] <= 1'b0;
+          closed_q[s] <= 1'b0;
+          full_q[s] <= 1'b0;
+          final_started_q[s] <= 1'b0;
+          sent_q[s] <= 1'b0;
+        end else begin
+          if (write[s]) begin
+            full_q[s] <= 1'b1;
+            full_last_q[s] <= dsp_blk_last;
+            if (dsp_blk_first) begin
+              owned_q[s] <= 1'b1;
+              tag_q[s] <= dsp_blk_tag;
+            end
+            if (dsp_blk_last) closed_q[s] <= 1'b1;
+          end else if (sha_blk_start[s]) begin
+            full_q[s] <= 1'b0;
+          end
+          if (sha_blk_start[s] && full_last_q[s]) final_started_q[s] <= 1'b1;
+          if (take[s]) sent_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // dispatch and bank side, assumed in the proof
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    a_write_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) sha_buf_we[s] |-> sha_buf_empty[s])
+    else $error("block written into a full buffer");
+
+    a_write_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write[s] |-> (dsp_blk_first ? !owned_q[s] : owned_q[s] && !closed_q[s] && tag_q[s] == dsp_blk_tag))
+    else $error("block written against the slot rules");
+
+    a_kill_not_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) dsp_slot_kill[s] |-> !closed_q[s])
+    else $error("kill of a slot whose last block was written");
+
+    a_release_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) sha_engine_dig_release[s] |-> sent_q[s])
+    else $error("release of a slot whose digest was not taken");
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sha_buf_we != 2'b11)
+  else $error("two block writes in one engine");
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) sha_engine_dig_take |-> sha_engine_dig_valid)
+  else $error("digest taken without an offer");
+
+  // engine side, proven
+  a_start_from_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (sha_blk_start & ~full_q) == 2'b00)
+  else $error("block start without a full buffer");
+
+  a_empty_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> sha_buf_empty == (~full_q | sha_blk_start))
+  else $error("sha_buf_empty does not follow the buffer");
+
+  a_offer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sha_engine_dig_valid |-> owned_q[offered] && final_started_q[offered] && !sent_q[offered] &&
+      sha_engine_dig_tag == tag_q[offered])
+  else $error("digest offered by a slot without a started last block, or twice");
+
+endmodule
+
+bind sd_sha_engine sd_sha_engine_proof_checker u_sd_sha_engine_proof_checker (.*);
+
+// Digest hand-over in the bank
+module sd_sha_bank_proof_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] sha_engine_dig_valid,
+    input logic [ 7:0] sha_engine_dig_slot,
+    input logic [ 5:0] sha_engine_dig_tag  [8],
+    input logic [ 7:0] sha_engine_dig_take,
+    input logic [15:0] sha_release,
+    input logic        sha_dig_valid,
+    input logic [ 5:0] sha_dig_tag,
+    input logic        idx_dig_ready,
+    input logic [15:0] sha_slot_done
+);
+
+  logic [15:0] sent_q;
+  logic [15:0] pending_q;
+  logic [5:0] sent_tag_q[16];
+  logic [15:0] done_expected_q;
+  logic [5:0] pending_tag;
+  logic [7:0] offered_sent;
+
+  wire handshake = sha_dig_valid && idx_dig_ready;
+
+  always_comb begin
+    pending_tag = '0;
+    for (int s = 0; s < 16; s++) begin
+      if (pending_q[s]) pending_tag = pending_tag | sent_tag_q[s];
+    end
+    for (int e = 0; e < 8; e++) begin
+      offered_sent[e] = sha_engine_dig_valid[e] && sent_q[{e[2:0], sha_engine_dig_slot[e]}];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+      pending_q <= '0;
+      done_expected_q <= '0;
+      for (int s = 0; s < 16; s++) sent_tag_q[s] <= '0;
+    end else begin
+      done_expected_q <= handshake ? pending_q : '0;
+      sent_q <= sent_q & ~sha_release;
+      if (handshake) pending_q <= '0;
+      for (int e = 0; e < 8; e++) begin
+        if (sha_engine_dig_take[e]) begin
+          sent_q[{e[2:0], sha_engine_dig_slot[e]}] <= 1'b1;
+          pending_q[{e[2:0], sha_engine_dig_slot[e]}] <= 1'b1;
+          sent_tag_q[{e[2:0], sha_engine_dig_slot[e]}] <= sha_engine_dig_tag[e];
+        end
+      end
+    end
+  end
+
+  // engine side, assumed in the proof
+  a_offer_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) offered_sent == 8'd0)
+  else $error("engine offers a slot whose digest the bank holds");
+
+  // bank side, proven
+  a_one_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pending_q) && ((pending_q != '0) == sha_dig_valid))
+  else $error("bank output does not hold exactly the one digest taken");
+
+  a_output_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) sha_dig_valid |-> sha_dig_tag == pending_tag)
+  else $error("bank output tag differs from the tag taken");
+
+  a_release_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (sha_release & ~(sent_q & pending_q)) == '0)
+  else $error("release of a slot whose digest is not at the output");
+
+  a_done_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sha_slot_done == done_expected_q)
+  else $error("sha_slot_done does not follow the digest handed on");
+
+endmodule
+
+bind sd_sha_bank sd_sha_bank_proof_checker u_sd_sha_bank_proof_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .sha_engine_dig_valid(sha_engine_dig_valid),
+    .sha_engine_dig_slot (sha_engine_dig_slot),
+    .sha_engine_dig_tag  (sha_engine_dig_tag),
+    .sha_engine_dig_take (sha_engine_dig_take),
+    .sha_release         (sha_release),
+    .sha_dig_valid       (sha_dig_valid),
+    .sha_dig_tag         (sha_dig_tag),
+    .idx_dig_ready       (idx_dig_ready),
+    .sha_slot_done       (sha_slot_done)
+);

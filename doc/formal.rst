@@ -1,0 +1,311 @@
+Formal proofs
+=============
+
+Simulation finds wrong data easily, but it rarely hits the one interleaving in
+which a tag is handed out twice, a queue entry is overwritten or a stream is
+starved. We therefore prove these rules with SymbiYosys for the units that carry
+them. Each proof is a small wrapper in ``dv/formal`` that instantiates the unit
+unchanged, models its neighbours with assumptions and states the rule as
+immediate assertions. ``make formal`` runs every proof and fails when any of
+them fails, ends with an error, stays undecided or runs past its time limit.
+
+Method
+------
+
+The wrappers are read with ``read_slang``, with the include directory and file
+lists of the RTL build. Reset is asserted in the first cycle and released for
+good in the second. Most rules concern one item among many (a tag, a stream, a
+byte or a chunk). The wrapper then follows a single item that the solver
+chooses, either through a free constant (an uninitialized register that keeps
+its value) or through a free input that marks one event as the watched one.
+Because the choice is free, the proof covers every item. Counts kept by a
+wrapper are allowed to wrap and are only compared as differences, and a
+watched item is let go once it has left the unit, so the proofs hold for
+traces of any length.
+
+Most proofs are complete. They use k-induction in ``smtbmc`` with bitwuzla, or
+PDR in ``abc``. For k-induction the wrapper also asserts the invariants that
+make the rule inductive, such as the place of the watched entry in a FIFO. Those
+extra assertions are proven along with the rule and are listed with each proof.
+Where a unit is large, we cut part of it with ``cutpoint`` so that the cut
+signal takes any value in any cycle. This only adds behaviours, so a proof that
+passes with the cut also holds for the real logic.
+
+Every assumption about a neighbour is also a concurrent assertion in the bound
+checkers under ``dv/sva``, so simulation checks what the proofs take for
+granted. Every proven rule is a concurrent assertion there as well, and it
+follows all items at once instead of one. These checkers are in a separate
+section at the end of each checker file and are bound in the unit benches and
+at the top level.
+
+Results
+-------
+
+The run times were measured with ``make -j8 formal`` on a machine whose eight
+cores were shared with other builds (load average about 14), so they are upper
+bounds. The slowest proof sets the wall time of the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 36 14 12 10
+
+   * - Proof
+     - Unit
+     - Property
+     - Engine
+     - Method
+     - Result
+   * - ``tag_pool``
+     - ``sd_tag_pool``
+     - no tag is handed out while held or twice in one cycle, the free region
+       holds each tag at most once, count and pointers agree
+     - smtbmc bitwuzla
+     - k-induction, depth 4
+     - pass
+   * - ``ingress_merge``
+     - ``sd_ingress``
+     - the bytes of a stream reach its queue writes in port order, none lost or
+       duplicated, every entry full unless final, final entries at the
+       instance ends
+     - smtbmc bitwuzla
+     - k-induction, depth 2
+     - pass
+   * - ``ingress_queue``
+     - ``sd_ingress``
+     - queue entries are read in write order with their data, byte count and
+       final flag, no overflow or underflow
+     - smtbmc bitwuzla
+     - k-induction, depth 3
+     - pass
+   * - ``issue_fair``
+     - ``sd_issue``
+     - a stream that stays eligible waits at most 22 cycles for its pick, and
+       22 is reached
+     - smtbmc bitwuzla
+     - k-induction, depth 2, and BMC, depth 40
+     - pass
+   * - ``record_fair``
+     - ``sd_record``
+     - a stream whose head stays ready is passed over by at most 15 picks, and
+       15 is reached
+     - smtbmc bitwuzla
+     - k-induction, depth 2, and BMC, depth 40
+     - pass
+   * - ``sha_engine``
+     - ``sd_sha_engine``
+     - a block starts only from a full buffer, the empty flag follows the
+       buffer, a digest is offered once, by the slot that holds the chunk,
+       after its last block started and with its tag
+     - abc pdr
+     - PDR
+     - pass
+   * - ``sha_bank``
+     - ``sd_sha_bank``
+     - the output holds exactly the one digest taken from an engine and
+       carries its tag, the release and ``sha_slot_done`` go to that slot, no
+       engine is passed over 8 times
+     - abc pdr
+     - PDR
+     - pass
+   * - ``grant_order``
+     - ``sd_dispatch``
+     - new chunks leave the grant queue, granted or skipped, in arrival order,
+       never from an empty queue
+     - smtbmc bitwuzla
+     - k-induction, depth 3
+     - pass
+
+.. list-table:: Run times
+   :header-rows: 1
+
+   * - Proof
+     - Seconds
+   * - ``tag_pool``
+     - 30
+   * - ``ingress_merge``
+     - 47
+   * - ``ingress_queue``
+     - 10
+   * - ``issue_fair``
+     - 17
+   * - ``record_fair``
+     - 20
+   * - ``sha_engine``
+     - 27
+   * - ``sha_bank``
+     - 12
+   * - ``grant_order``
+     - 10
+
+The whole target took 47 seconds of wall time and 124 seconds of processor
+time. Run one proof alone with ``make formal-<proof>``, for example
+``make formal-tag_pool``. Its log is in ``build/formal/<proof>.log`` and its
+SymbiYosys directory next to it.
+
+Tag pool
+--------
+
+The wrapper plays dispatch. It takes at most as many tags as the pool holds,
+returns only a tag that it holds, never the same tag on both ports, and never
+more tags than are out. It follows one tag chosen by the solver and records
+whether that tag is held. The pool must never hand the tag out while it is held,
+nor twice in one cycle, and the tag must appear in the free region exactly when
+it is not held, at most once. The last two rules carry the induction, together
+with ``wr_ptr == rd_ptr + count`` and ``count <= 64``. Because the tag is
+arbitrary, the count equals 64 less the tags held.
+
+Whether dispatch returns each tag once is not part of this proof. Simulation
+checks it with ``a_pool_put_held`` in the staging bench and at the top level.
+
+Ingress
+-------
+
+The ingress is split into two proofs, which meet at the queue write
+(``push``, ``merged``, ``push_nbytes``, ``push_final``).
+
+``ingress_merge`` runs from the AXI4-Stream port to the queue write. It models
+the drop state on its own from ABORT and RELEASE and counts, for one stream
+chosen by the solver, the bytes and instance ends taken at the port and those
+written to the queue. A free input marks one kept byte of one beat, and another
+marks one TLAST. The marked byte must be written in the lane that its count
+gives, and the queue write that carries the marked end as its final flag must
+end exactly at it. An abort of the stream clears the counts. The queue-full
+stall is cut, so the merge stage may be held in any cycle. Beats carry stream
+0 or 1, and only bit 0 of every byte is free. The ingress never looks at the
+data and moves whole bytes by selection or OR, so a misplaced byte or a byte
+ORed into another still shows as a wrong bit 0 for some data. The induction
+places the pending bytes in the stream's residue or in the merge stage that
+holds it, then in the two buffer entries, and places the marked byte and end
+among them.
+
+``ingress_queue`` runs from the queue write to the read by the scheduler. The
+merge stage registers are cut, so any stream may be written in any cycle that
+its queue allows. The wrapper picks and pops as ``sd_issue`` does. A pick needs
+a queued beat, no abort of the stream and no pop of the same stream in that
+cycle, and the pop follows a cycle later. This is looser than the issue gap of
+8 cycles. One written entry is followed to its read, which must return its
+data, byte count and final flag, and a queue never takes a ninth entry. The
+induction keeps pointers and occupancy of every queue in step, places the
+watched entry in the RAM or in the write stage, and shows that a pop never
+reads the entry being written, which the RAM model would return as unknown.
+
+Round-robin bounds
+------------------
+
+``issue_fair`` follows one stream. It counts the cycles in which the stream has
+a queued beat, ring room, tag room and no hold or abort without being picked,
+and clears the count otherwise. The count never exceeds 22. A stream picked in
+one cycle sits out 7 cycles of gap, and then at most 15 other streams are picked
+ahead of it. A second task runs BMC with the bound set to 21 and must fail,
+which shows that 22 is reached. The induction uses the shape of the priority
+mask and the number of streams ahead of the watched one in round-robin order.
+
+``record_fair`` does the same for the record unit's pick. The head ready bits
+and the table reads that decide whether a pick becomes a record are cut, so any
+stream may be ready and any pick may be dropped. The count is the number of
+picks of other streams while the watched stream stays ready. It never exceeds
+15, and the BMC task shows that 15 is reached. The count starts from zero while
+the stream's own pick is still in the pipeline, because its ready bit is then a
+cycle old and masked.
+
+SHA-256 bank
+------------
+
+The bank proof is split at the engine boundary, because sixteen slots with a
+130-cycle block are too deep for one proof.
+
+``sha_engine`` proves one engine with both slots and the full round count. The
+wrapper plays dispatch and the bank. One block is written per cycle, only into
+an empty buffer. A block written in the cycle its slot is killed may be
+anything. Otherwise a first block goes into a slot that holds no chunk, and a
+later one into the slot of its open chunk with that chunk's tag. A kill never
+hits a slot whose last block was written. The bank takes only an offered
+digest and releases only a slot whose digest it took. The proof shows that a
+block starts only from a full buffer, that ``sha_buf_empty`` follows the
+buffer from the second cycle after reset, and that an offered digest belongs to
+the slot that holds the chunk, after its last block started, with its tag, and
+is not offered again once taken. The engine may move its offer to the other
+slot before it is taken, and the bank copes with that.
+
+``sha_bank`` cuts the digest offers of all eight engines and assumes only the
+last engine rule, that a slot whose digest was taken is not offered again until
+it is released. It shows that the output holds exactly one taken digest
+whenever ``sha_dig_valid`` is high, with the tag taken from the engine, that a
+release goes only to that slot, that ``sha_slot_done`` pulses for it in the
+next cycle, and that no engine with a digest is passed over by 8 takes. The
+last rule is also ``a_round_robin`` in the existing checker.
+
+Grant queue
+-----------
+
+``grant_order`` proves the grant queue of ``sd_dispatch`` with its head
+register and bypass. The builder's free slots are cut, so a grant may find a
+slot or not in any cycle, and every other dispatch input is free. The wrapper
+assumes that a beat takes no more tags than the pool holds, that the record
+unit frees only appended tags, and that no more than 64 chunks wait, one per
+tag. A free input marks one new chunk, and the chunk that leaves the queue in
+its turn must carry the marked tag. The induction places the marked chunk in
+the head register or in the FIFO at its distance from the read pointer.
+
+Seeded faults
+-------------
+
+Each proof was run once on a copy of the RTL with a one-line fault, to make sure
+that it can fail. A proof that cannot decide counts as failed, so an undecided
+induction is enough.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Outcome
+   * - ``tag_pool``
+     - a second return written to the same entry as the first
+     - fails at step 3
+   * - ``ingress_merge``
+     - the head beat never takes the residue from the merge stage
+     - undecided
+   * - ``ingress_queue``
+     - queue read one entry past the head
+     - undecided
+   * - ``ingress_queue``
+     - stall at occupancy 9
+     - undecided
+   * - ``issue_fair``
+     - round robin replaced by lowest stream first
+     - undecided
+   * - ``record_fair``
+     - round robin replaced by lowest stream first
+     - undecided
+   * - ``sha_engine``
+     - load turn without a full buffer
+     - fails at step 136
+   * - ``sha_bank``
+     - output tag taken from the round-robin pointer
+     - fails at step 2
+   * - ``grant_order``
+     - queue head loaded from the entry after the read pointer
+     - undecided
+   * - ``grant_order``
+     - a new chunk never goes straight into an empty head
+     - undecided
+
+Left out
+--------
+
+The proofs leave out the following, which simulation covers:
+
+* the boundary loop, context table, staging rings, block builder, index engine
+  and register file
+* whether dispatch returns each tag to the pool once, and the tag conservation
+  across dispatch and the record unit
+* the round-robin arbiters of the index engine (``sd_index_rr``)
+* the record order lists of ``sd_record_table``
+* data values in the SHA-256 rounds, which the unit bench checks against the
+  reference model
+* reset in mid-operation, because every proof resets only in its first cycle
+
+The tag pool proof was also tried with yices. Its induction trace, replayed
+with Yosys ``sim``, breaks an assertion that the induction assumes in an earlier
+step, so yices answers are not used.
