@@ -23,8 +23,9 @@ wrapper are allowed to wrap and are only compared as differences, and a
 watched item is let go once it has left the unit, so the proofs hold for
 traces of any length.
 
-Most proofs are complete. They use k-induction in ``smtbmc`` with bitwuzla, or
-PDR in ``abc``. For k-induction the wrapper also asserts the invariants that
+Every proof is complete, by k-induction in ``smtbmc`` with bitwuzla or by PDR
+in ``abc``. The two round-robin proofs add a bounded run that must fail with
+the bound lowered by one, which shows that the bound is tight. For k-induction the wrapper also asserts the invariants that
 make the rule inductive, such as the place of the watched entry in a FIFO. Those
 extra assertions are proven along with the rule and are listed with each proof.
 Where a unit is large, we cut part of it with ``cutpoint`` so that the cut
