@@ -862,6 +862,7 @@ package sd_ctrl_tests_pkg;
       longint bench_bytes;
       env.apb.read_ok(SD_REG_CNT_BASE + 12'(8 * SD_CNT_BYTES_IN), low);
       bench_bytes = env.sb.bytes_in;
+      if (low > bench_bytes) fail($sformatf("BYTES_IN LO %0d above the %0d bytes taken so far", low, bench_bytes));
       cycles(400);
       env.apb.read_ok(SD_REG_CNT_BASE + 12'(8 * SD_CNT_BYTES_IN + 4), high);
       if (high != 32'(bench_bytes >> 32))
