@@ -64,6 +64,7 @@ test-model: $(BUILD)/model/sd_model_selftest
 -include $(wildcard dv/unit/*/unit.mk)
 -include $(wildcard dv/tests/*.mk)
 -include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 test-unit: $(UNIT_TESTS)
 

@@ -497,9 +497,9 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
      - ``ingress_random_rabin``, stream 9 state ffffffffffffffff/0/0, expected 0000000000000000/0/0 (cycle 16)
      - 54 s
    * - m31
-     - survived
-     - all tests passed
-     - 66 s
+     - killed after the new check (survived the first run)
+     - ``index_chain``, ``sd_index_wb_checker`` assertion ``a_post_frees``
+     - 60 s
 
 Survivors
 ---------
@@ -518,10 +518,10 @@ staging checker that asserts every ring read addresses a word holding staged
 bytes of its stream could still kill it, when such a job ends at the write
 position of its stream.
 
-m31 is not waived and needs a new index test. The mutant frees a write-back
-entry that reaches ``WB_POST`` when the poster does not take it in that
-cycle, so the entry can be handed a new digest while the poster still queues
-the old result. The index tests pass with it, so none of them hands an entry
-a new miss while its old result still waits behind a waiter walk in the
-poster. A test that does, or an assertion that a write-back entry holds
-``WB_POST`` until ``wb_posted``, should kill it.
+m31 survived the first run. The mutant frees a write-back entry that reaches
+``WB_POST`` when the poster does not take it in that cycle, so the entry can
+be handed a new digest while the poster still queues the old result. No index
+test reused an entry in that window. A bound checker on every write-back entry
+(``dv/sva/sd_index_wb_checker.sv``) now asserts that an entry holds
+``WB_POST`` until the poster takes its result and is free right after, and
+``unit-index`` kills m31 through it.

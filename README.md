@@ -94,15 +94,15 @@ RAM. The Gear build was not synthesized as a whole, only its boundary loop
 - Bucket reads in flight average 15.5, not 16, while probes wait at 300
   cycles of latency. Every probe entry is busy, and about ten cycles per probe
   go to the response pipeline, posting and the compare stages.
-- Planted fault m31 of `doc/mutants.rst` survives: a write-back entry freed
-  before the poster has taken its result is not caught by the index bench.
-  m03 is waived with its reason in the same document.
+- Planted fault m03 of `doc/mutants.rst` survives and is waived with its
+  reason in the same document.
 - At most four ABORT records of one stream can wait for a chunk tag. A fifth
   ABORT write to that stream before they leave is not supported, and only a
   bound assertion catches it.
 - No layout has been run (`make pnr` does not exist yet). The SHA-256 bank
   alone is about 146,000 cells, so layout must go per unit or at reduced size.
-- Coverage and formal targets are not part of CI yet.
+- The coverage target is not part of CI yet, and the 90% line and branch
+  figures have not been measured.
 - The index bench's image audit rejects CHAIN_LIMIT 0, so `index_random` with
   `+chain_limit=0` fails in the bench although the design's results match the
   model. The register file refuses CHAIN_LIMIT 0 anyway.
