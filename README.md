@@ -52,6 +52,7 @@ libcrypto headers (`libssl-dev`).
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, fails on latches, loops and bad nets |
 | `make perf` | throughput, latency, reads in flight and ring stress at the top level |
+| `make formal` | SymbiYosys proofs of `doc/formal.rst` |
 | `make mutants` | the planted-fault table of `doc/mutants.rst` against the unit benches |
 | `make synth` | ASAP7 synthesis with the OpenROAD flow and slow-corner timing (needs `FLOW_HOME`) |
 | `make model` | Murphi models of the index protocol (needs `rumur`) |
@@ -59,7 +60,7 @@ libcrypto headers (`libssl-dev`).
 A single test runs by name, for example `make top_gear_single_random` or
 `make unit-staging`. Logs go to `build/logs` and verdicts to `build/results`.
 CI runs `.ci/run`, which installs the packages it needs and runs lint, elab,
-test and the mutant shares of every unit.
+test, formal and the mutant shares of every unit.
 
 ## Measured results
 
