@@ -152,7 +152,7 @@ case, and says so where none does yet.
      - serious, data loss
      - A write error reports WRITE_ERROR with the assigned locator, which is
        never reused, and the host stores the chunk under it.
-     - TBD
+     - top-level test index_errors (the memory performs a write that it answers with SLVERR) and index unit bench test index_errors at every write step
    * - S5
      - An abort squashes the queued tail of a finished instance together with
        the open one, and one ABORT record stands for two instances. With no
@@ -160,7 +160,7 @@ case, and says so where none does yet.
      - moderate, wrong pairing
      - Exactly one ABORT record per stream bit written, with the number of
        instances squashed.
-     - TBD
+     - top-level tests abort_idle, abort_twice and abort_two_instances
    * - S6
      - A spill at a chain of CHAIN_LIMIT full buckets links a further bucket,
        and every later probe of the digest fails the chain limit.
@@ -168,4 +168,4 @@ case, and says so where none does yet.
      - The limit is checked before a spill. A full chain of CHAIN_LIMIT
        buckets gives CHAIN_ERROR without taking a bucket, writing or using a
        locator.
-     - TBD
+     - index unit bench test index_chain, top-level test index_chain and the reference model self-test
