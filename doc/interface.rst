@@ -655,6 +655,11 @@ STATUS.IDLE is set when no stream has an open instance and nothing is in
 flight anywhere in the block: no queued beat, no chunk being hashed, no probe or
 write in the index and no record waiting or being sent.
 
+Range checks apply to the whole 32-bit value written, so 0x00020800 is refused
+by MIN_SIZE. A FREE_PUSH_LO write is never refused, and an address with bits 6:0
+set is refused by the FREE_PUSH_HI write that would push it. GEAR_INDEX wraps
+from 255 to 0 after a GEAR_DATA_HI write.
+
 ABORT, RELEASE, IRQ_STATUS, IRQ_ENABLE, FREE_PUSH and the counters work at any
 time.
 
