@@ -65,6 +65,7 @@ test-model: $(BUILD)/model/sd_model_selftest
 -include $(wildcard dv/tests/*.mk)
 -include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 test-unit: $(UNIT_TESTS)
 

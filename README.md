@@ -53,6 +53,7 @@ libcrypto headers (`libssl-dev`).
 | `make elab` | Yosys elaboration of both builds, fails on latches, loops and bad nets |
 | `make perf` | throughput, latency, reads in flight and ring stress at the top level |
 | `make formal` | SymbiYosys proofs of `doc/formal.rst` |
+| `make coverage` | line and branch coverage of the RTL and the cover points, fails below 90% |
 | `make mutants` | the planted-fault table of `doc/mutants.rst` against the unit benches |
 | `make synth` | ASAP7 synthesis with the OpenROAD flow and slow-corner timing (needs `FLOW_HOME`) |
 | `make model` | Murphi models of the index protocol (needs `rumur`) |
@@ -60,7 +61,7 @@ libcrypto headers (`libssl-dev`).
 A single test runs by name, for example `make top_gear_single_random` or
 `make unit-staging`. Logs go to `build/logs` and verdicts to `build/results`.
 CI runs `.ci/run`, which installs the packages it needs and runs lint, elab,
-test, formal and the mutant shares of every unit.
+test, formal, coverage and the mutant shares of every unit.
 
 ## Measured results
 
@@ -74,6 +75,7 @@ Targets are the customer's. Each figure names the make target that measured it.
 | mean bucket reads in flight while probes wait, 300-cycle memory, chains and misses | 16 | 15.54 | 15.43 | `make top_rabin_inflight`, `make top_gear_inflight` |
 | same, all misses, index alone | 16 | 15.36 | | `make unit-index` (test `index_inflight_miss`) |
 | SHA-256 cycles per block, back to back in one slot | 130 | 130 | | `make unit-sha` |
+| line and branch coverage of `rtl/`, seed 1, both builds | at least 90% | 99.8% lines, 99.5% branches | | `make coverage` |
 
 Throughput counts kept input bytes over a steady window of 200,000 cycles
 with every record checked. The figures are from seed 1.
@@ -102,8 +104,6 @@ RAM. The Gear build was not synthesized as a whole, only its boundary loop
   bound assertion catches it.
 - No layout has been run (`make pnr` does not exist yet). The SHA-256 bank
   alone is about 146,000 cells, so layout must go per unit or at reduced size.
-- The coverage target is not part of CI yet, and the 90% line and branch
-  figures have not been measured.
 - The index bench's image audit rejects CHAIN_LIMIT 0, so `index_random` with
   `+chain_limit=0` fails in the bench although the design's results match the
   model. The register file refuses CHAIN_LIMIT 0 anyway.
