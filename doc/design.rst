@@ -1111,10 +1111,56 @@ RAMs
 
 The last two stay in flops because they are under 4,096 bits. The largest flop
 arrays sit outside the wrappers on purpose, because they are read or written on
-many ports at once: the SHA slots (about 1,570 bits each, 16 slots), the index
-entries with their digests, and the per-tag tables of dispatch and the record
-unit. The synthesized cell count and slack are reported in the README
-from ``make synth``.
+many ports at once: the SHA slot state (see Storage), the index entries with
+their digests, and the per-tag tables of dispatch and the record unit. The
+synthesized cell count and slack are reported in the README from
+``make synth``.
+
+Storage
+-------
+
+An array over 4,096 bits that is written at most once and read at most once a
+cycle is placed in a RAM macro behind ``sd_ram_1p`` or ``sd_ram_1r1w`` (the
+RAM table under Budgets). The arrays below stay in flops. Each row gives the
+whole array across the block and the piece that sits in one place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Where it sits
+     - Reason
+   * - SHA block buffers
+     - 16 x 512 = 8,192 bits, 1,024 per engine
+     - in each engine beside its round pipeline (``sd_sha_slot``)
+     - All eight engines share the turn phase and can load a block in the same
+       cycle, so a shared macro would need eight reads a cycle, and the engine's
+       own piece is a quarter of the smallest macro (``fakeregfile_64x64``).
+   * - SHA schedule windows
+     - 16 x 512 = 8,192 bits, 1,024 per engine
+     - in each engine beside its round pipeline
+     - Every round turn reads words 0, 1, 9 and 14 and shifts the whole window
+       by one word.
+   * - SHA chaining values
+     - 16 x 256 = 4,096 bits, 512 per engine
+     - in each engine beside its round pipeline
+     - The finish turn reads all eight words into the slot's own feed-forward
+       adders and the load turn reads word 7, and the array is not over the
+       limit.
+   * - SHA working variables
+     - 16 x 256 = 4,096 bits, 512 per engine
+     - in each engine beside its round pipeline
+     - Every round turn reads and writes all eight words.
+
+A slot that lost a shared buffer port at its load turn would retry two cycles
+later and start its block 132 cycles after the previous one, which breaks the
+130-cycle budget of the bank. We therefore keep the buffers with their engines.
+
+No other array of ingress, context, issue, the loop, staging or the block
+builder is over 4,096 bits outside the macros. The largest is the context
+table, 16 x 129 = 2,064 bits, which an abort clears for any set of streams in
+one cycle.
 
 Unit interfaces
 ---------------
