@@ -115,6 +115,20 @@ bounds. The slowest proof sets the wall time of the target.
      - smtbmc bitwuzla
      - k-induction, depth 3
      - pass
+   * - ``regs_counter``
+     - ``sd_regs_counter``
+     - the 64-bit count equals a plain 64-bit reference count in every cycle,
+       for 4-bit and 1-bit increments and after a reset in mid-count
+     - smtbmc bitwuzla
+     - k-induction, depth 2
+     - pass
+   * - ``regs_snapshot``
+     - ``sd_regs``
+     - a LO read of any counter returns bits 31:0 of its count and a later HI
+       read returns bits 63:32 as they were at that LO read
+     - abc pdr
+     - PDR
+     - pass
 
 .. list-table:: Run times
    :header-rows: 1
@@ -137,6 +151,10 @@ bounds. The slowest proof sets the wall time of the target.
      - 12
    * - ``grant_order``
      - 10
+   * - ``regs_counter``
+     - 2
+   * - ``regs_snapshot``
+     - 102
 
 The whole target took 47 seconds of wall time and 124 seconds of processor
 time. Run one proof alone with ``make formal-<proof>``, for example
@@ -248,6 +266,44 @@ tag. A free input marks one new chunk, and the chunk that leaves the queue in
 its turn must carry the marked tag. The induction places the marked chunk in
 the head register or in the FIFO at its distance from the read pointer.
 
+Register counters
+-----------------
+
+Counters are 64 bits, and their high words only move after 2^32 events, far
+beyond any simulation or bounded proof. Both proofs are therefore unbounded and
+use the real width.
+
+``regs_counter`` runs two counters, one with the 4-bit increment of BYTES_IN
+and one with a 1-bit increment, next to plain 64-bit registers that add the
+same increments. The pair ``{cnt_high, cnt_low}`` must equal the reference in
+every cycle. Reset is free after the first cycle, so a reset in mid-count is
+covered too. The rule is inductive as it stands, because the state that
+induction starts from may be any value near a carry, 2^32 - 1 included.
+
+``regs_snapshot`` runs the register file with every input free and an APB4
+master that keeps a transfer stable from setup to the end of its access. The
+solver picks one counter. The outputs of all twelve counters are cut, and
+those of the watched counter are held to a reference count of its event port.
+This is what ``regs_counter`` proves, and it applies because the wrapper also
+asserts that the watched counter gets that event port in the same cycle and
+the block reset. A LO read of the watched counter must return bits 31:0 of
+the reference without PSLVERR. A HI read of any counter must then return bits
+63:32 as they were at that LO read until the next LO read of any counter, and
+0 before any LO read. Writes, also those to counter addresses, must leave the
+captured word alone. The holding register and the registered decode are
+internal, so the rule is proven with PDR.
+
+The snapshot proof was run with wrong rules instead of RTL faults, to make sure
+that it can fail. A LO read compared with the count plus one fails at step 2.
+A HI read compared with the live high word instead of the captured one stays
+undecided after 900 seconds, because the two differ only after 2^32 events.
+
+The snapshot is not written as a concurrent assertion, because the register
+bench predicts every counter read from its own model. ``a_count_exact`` in the
+bound checker of ``sd_regs_counter`` follows every counter instance at the top
+level. The register bench writes the counter state directly to reach a carry,
+so it does not bind that checker.
+
 Seeded faults
 -------------
 
@@ -291,6 +347,9 @@ induction is enough.
    * - ``grant_order``
      - a new chunk never goes straight into an empty head
      - undecided
+   * - ``regs_counter``
+     - the carry out of the low word dropped
+     - induction fails
 
 Left out
 --------
@@ -298,7 +357,7 @@ Left out
 The proofs leave out the following, which simulation covers:
 
 * the boundary loop, context table, staging rings, block builder, index engine
-  and register file
+  and register file, apart from the counters and their LO-then-HI read
 * whether dispatch returns each tag to the pool once, and the tag conservation
   across dispatch and the record unit
 * the round-robin arbiters of the index engine (``sd_index_rr``)
