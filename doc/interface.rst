@@ -308,6 +308,63 @@ on random data. The reset values select bits 62 to 48 (strict) and 62 to 52
 (loose), which use high bits, because the low bits of the Gear hash depend only
 on the last few bytes.
 
+Matching a deployed chunker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Boundaries must agree with those of the software chunker whose chunks are
+already stored. The rules above are fixed in the RTL, and three things tie them
+to a particular chunker:
+
+* Rabin build: the polynomial. It is the constant ``POLY`` in
+  ``rtl/include/gen_sd_rabin.py``, which checks that it is irreducible of degree
+  63 and writes ``rtl/include/sd_rabin_poly.vh``. The reference model holds
+  the same value (``RABIN_POLY`` in ``dv/model/sd_model.c``), and
+  ``make test-model`` fails when the two differ.
+* Gear build: the 256-word table, loaded through the Gear window.
+* Both builds: MIN_SIZE, AVG_SIZE, MAX_SIZE, MASK_STRICT and MASK_LOOSE, written
+  as configuration registers.
+
+To check a setting, the integrator takes a data file, the registers the block
+will be given and the cut list that the deployed chunker produced for that file,
+and runs::
+
+   make cutcheck BUILD_KIND=rabin CONFIG=deployed.cfg DATA=sample.bin CUTS=sample.cuts
+
+The reference model chunks the data file as one stream instance closed by TLAST
+and compares its chunk ends with the list. The target prints the first
+difference and fails on any difference, on a missing or unreadable input, on a
+line that it cannot parse and on sizes that the registers would refuse. When it
+passes, the block cuts that file as the deployed chunker did. When it fails
+with the right polynomial or table, the deployed chunker follows different rules
+(for example another start state or match test), and those are fixed in the
+RTL.
+
+.. list-table:: Input files of make cutcheck
+   :header-rows: 1
+   :widths: 12 88
+
+   * - File
+     - Format
+   * - ``DATA``
+     - the stream's bytes, read as a binary file
+   * - ``CONFIG``
+     - text, one ``NAME value`` pair a line for MIN_SIZE, AVG_SIZE, MAX_SIZE,
+       MASK_STRICT and MASK_LOOSE, each exactly once, and in the Gear build
+       ``GEAR_TABLE path`` (relative to the settings file). Values are decimal
+       or ``0x`` hexadecimal.
+   * - Gear table
+     - text, 256 words of 64 bits, entry 0 first, one a line
+   * - ``CUTS``
+     - text, the end offset of every chunk in increasing order, one decimal
+       number a line. The end offset is the offset just after the chunk's last
+       byte, so the last line is the file length.
+
+In every text file, ``#`` starts a comment and blank lines are ignored. For
+example, three chunks of 4000, 2500 and 100 bytes give the list 4000, 6500,
+6600. ``make test`` runs the target on a case in ``dv/tests/cases/cutcheck``
+for each build. Its cut lists were written by a separate chunker in Python
+that follows the rules of this section.
+
 Records
 -------
 
