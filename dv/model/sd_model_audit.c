@@ -80,6 +80,10 @@ int sd_model_index_audit(unsigned long long *entries)
         printf("sd_model audit: BUCKETS %d is too large to audit\n", sd_index_cfg.bucket_bits);
         return 1;
     }
+    if (sd_index_cfg.chain_limit < 1 || sd_index_cfg.chain_limit > 255) {
+        printf("sd_model audit: CHAIN_LIMIT %d is outside 1 to 255\n", sd_index_cfg.chain_limit);
+        return 1;
+    }
     home_count = 1ULL << sd_index_cfg.bucket_bits;
 
     for (home = 0; home < home_count; home++) {

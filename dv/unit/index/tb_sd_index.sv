@@ -1027,13 +1027,21 @@ module tb_sd_index;
              evt_merged, evt_read, evt_chain_read, evt_spill, evt_free_empty, cycle);
   endtask
 
+  // CHAIN_LIMIT as the register file takes it. A value outside 1 to 255 is
+  // refused with PSLVERR, so the limit in effect stays.
+  function automatic void write_chain_limit(input int value);
+    if (value >= 1 && value <= 255) chain_limit = value;
+    else $display("index: CHAIN_LIMIT %0d refused, the limit stays at %0d", value, chain_limit);
+  endfunction
+
   // tests
   task automatic test_random();
     logic [255:0] sent[$];
     int digests;
+    int requested_limit;
     if (!$value$plusargs("digests=%d", digests)) digests = bucket_bits == 0 ? 200 : 3000;
     void'($value$plusargs("bucket_bits=%d", bucket_bits));
-    void'($value$plusargs("chain_limit=%d", chain_limit));
+    if ($value$plusargs("chain_limit=%d", requested_limit)) write_chain_limit(requested_limit);
     start_index(5);
     for (int n = 0; n < digests; n++) begin
       if (sent.size() != 0 && chance(40)) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);

@@ -32,7 +32,10 @@ unit-index: $(INDEX_BUILD)/Vtb_sd_index
 	  name=$$t; [ $$s = 1 ] || name=$$t.s$$s; \
 	  dv/bin/run_test.sh $$name 300 $< +test=$$t +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
 	    || status=1; \
-	done; done; exit $$status
+	done; done; \
+	dv/bin/run_test.sh index_random_chain0 300 $< +test=index_random +chain_limit=0 +seed=1 \
+	  +verilator+rand+reset+2 +verilator+seed+1 || status=1; \
+	exit $$status
 
 UNIT_TESTS += unit-index
 .PHONY: unit-index
