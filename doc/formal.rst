@@ -42,9 +42,9 @@ at the top level.
 Results
 -------
 
-The run times were measured with ``make -j8 formal`` on a machine whose eight
-cores were shared with other builds (load average about 14), so they are upper
-bounds. The slowest proof sets the wall time of the target.
+The run times were measured with ``make -j2 formal`` on a machine whose eight
+cores were shared with other builds (load average about 20), so they are upper
+bounds.
 
 .. list-table::
    :header-rows: 1
@@ -136,27 +136,27 @@ bounds. The slowest proof sets the wall time of the target.
    * - Proof
      - Seconds
    * - ``tag_pool``
-     - 30
+     - 73
    * - ``ingress_merge``
-     - 47
+     - 169
    * - ``ingress_queue``
-     - 10
+     - 11
    * - ``issue_fair``
-     - 17
+     - 30
    * - ``record_fair``
-     - 20
+     - 40
    * - ``sha_engine``
-     - 27
+     - 103
    * - ``sha_bank``
-     - 12
+     - 21
    * - ``grant_order``
-     - 10
+     - 16
    * - ``regs_counter``
      - 2
    * - ``regs_snapshot``
-     - 102
+     - 95
 
-The whole target took 47 seconds of wall time and 124 seconds of processor
+The whole target took 303 seconds of wall time and 340 seconds of processor
 time. Run one proof alone with ``make formal-<proof>``, for example
 ``make formal-tag_pool``. Its log is in ``build/formal/<proof>.log`` and its
 SymbiYosys directory next to it.
