@@ -298,6 +298,11 @@ that it can fail. A LO read compared with the count plus one fails at step 2.
 A HI read compared with the live high word instead of the captured one stays
 undecided after 900 seconds, because the two differ only after 2^32 events.
 
+The APB4 master rules that the wrapper assumes are only partly asserted in
+simulation. The top-level bench checks that an access waiting for PREADY holds
+its transfer (``a_apb_hold``), but not that a setup phase is followed by its
+access phase with the same transfer.
+
 The snapshot is not written as a concurrent assertion, because the register
 bench predicts every counter read from its own model. ``a_count_exact`` in the
 bound checker of ``sd_regs_counter`` follows every counter instance at the top
