@@ -277,8 +277,9 @@ use the real width.
 and one with a 1-bit increment, next to plain 64-bit registers that add the
 same increments. The pair ``{cnt_high, cnt_low}`` must equal the reference in
 every cycle. Reset is free after the first cycle, so a reset in mid-count is
-covered too. The rule is inductive as it stands, because the state that
-induction starts from may be any value near a carry, 2^32 - 1 included.
+covered too. The rule is inductive as it stands. Induction starts from any
+state that meets it, low words just below a carry included, so the carry into
+the high word is covered although no trace from reset reaches it.
 
 ``regs_snapshot`` runs the register file with every input free and an APB4
 master that keeps a transfer stable from setup to the end of its access. The
