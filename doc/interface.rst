@@ -244,7 +244,7 @@ only on the byte sequence of each instance, never on how it was split into
 beats, which lanes were kept, or how streams were interleaved.
 
 ``s_axis_tready`` is low while CTRL.ENABLE is clear. While it is set,
-Accepted beats pass through an input buffer of two beats. When the stream of
+accepted beats pass through an input buffer of two beats. When the stream of
 the beat at the head of that buffer has no room in its queue, the buffer fills
 and ``s_axis_tready`` falls. Because AXI4-Stream cannot reorder, such a beat
 blocks the port for every stream until its queue drains. TREADY does not depend
