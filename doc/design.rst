@@ -513,8 +513,8 @@ Block builder
 sequence number, read position, end position, length and state flags of its
 chunk. It picks
 round-robin among slots that are valid, not already building, not past their
-final block, have an empty block buffer, and have either a whole block staged
-beyond the read position or a closed chunk.
+final block, have an empty block buffer, and have either more than a block
+staged beyond the read position or a closed chunk.
 
 .. list-table:: Builder pipeline
    :header-rows: 1
@@ -1018,8 +1018,9 @@ Latency
 ~~~~~~~
 
 The target is counted from the cycle a slot starts the block that holds the
-last byte of a chunk to the last beat of its record, with the first bucket
-hitting and 200 cycles from AR to the first R beat. One stream and a record
+last byte of a chunk (its ``sha_blk_start`` pulse) to the last beat of its
+record, with the first bucket hitting and 200 cycles from AR to the first R
+beat. One stream and a record
 sink that is always ready are assumed.
 
 .. list-table::
