@@ -14,7 +14,8 @@ Method
 
 The wrappers are read with ``read_slang``, with the include directory and file
 lists of the RTL build. Reset is asserted in the first cycle and released for
-good in the second. Most rules concern one item among many (a tag, a stream, a
+good in the second, except in ``regs_counter``, where it is free after the
+first cycle. Most rules concern one item among many (a tag, a stream, a
 byte or a chunk). The wrapper then follows a single item that the solver
 chooses, either through a free constant (an uninitialized register that keeps
 its value) or through a free input that marks one event as the watched one.
@@ -370,7 +371,8 @@ The proofs leave out the following, which simulation covers:
 * the record order lists of ``sd_record_table``
 * data values in the SHA-256 rounds, which the unit bench checks against the
   reference model
-* reset in mid-operation, because every proof resets only in its first cycle
+* reset in mid-operation, because every proof but ``regs_counter`` resets
+  only in its first cycle
 
 The tag pool proof was also tried with yices. Its induction trace, replayed
 with Yosys ``sim``, breaks an assertion that the induction assumes in an earlier
