@@ -506,17 +506,17 @@ Survivors
 
 m03 is waived because it cannot change anything seen at the staging ports.
 The mutant lets the block builder request a ring read for a job with no words
-left. Such a job has a fill of zero (a marker node, or the padding block of a
-chunk whose length is a multiple of 64), so its block takes no ring bytes. The
-extra read writes only gather word 0, which that job never uses and which the
-next job rewrites with its own first word before it forms a block. Its other
-effects are one more RAM read and a new value in ``rd_stream_q``, and every
-real read sets ``rd_stream_q`` again. We did not prove this with ``eqy``,
-because the mutant changes a port of the builder and the read registers of
-the ring RAMs, so the two designs only agree at the staging outputs. A
-staging checker that asserts every ring read addresses a word holding staged
-bytes of its stream could still kill it, when such a job ends at the write
-position of its stream.
+left. Such a job has a fill of zero (the padding-only block after a block of
+56 to 63 data bytes, or the final block of a chunk whose length is a multiple
+of 64), so its block takes no ring bytes. The extra read writes only gather
+word 0, which that job never uses and which the next job rewrites with its
+own first word before it forms a block. Its other effects are one more RAM
+read and a new value in ``rd_stream_q``, and every real read sets
+``rd_stream_q`` again. We did not prove this with ``eqy``, because the mutant
+changes a port of the builder and the read registers of the ring RAMs, so the
+two designs only agree at the staging outputs. A staging checker that asserts
+every ring read addresses a word holding staged bytes of its stream could
+still kill it, when such a job ends at the write position of its stream.
 
 m31 survived the first run. The mutant frees a write-back entry that reaches
 ``WB_POST`` when the poster does not take it in that cycle, so the entry can
