@@ -23,14 +23,19 @@ case, and says so where none does yet.
      - serious, wrong digest
      - Ring space is released only up to the read position of the oldest live
        chunk of the stream.
-     - staging unit bench test ring_full (block bytes checked against the bench's copy of each chunk)
+     - staging unit bench test ring_full (block bytes checked against the
+       bench's copy of each chunk); top-level test ring_full_cut (every cut
+       past the first 8 KiB made with the ring full, digests checked against
+       the model)
    * - R2
      - The oldest unread byte is in the upper half of a ring word. An 8-byte
        room test passes and the full-word write (no write mask) overwrites it.
      - serious, wrong digest
      - Room is counted in whole 16-byte words and release is rounded down to a
        word.
-     - staging unit bench test offsets (chunk starts at every byte offset with rings full)
+     - staging unit bench test offsets (chunk starts at every byte offset with
+       rings full); top-level test ring_offsets (chunk starts at all sixteen
+       word offsets on every stream while the port stalls)
    * - R3
      - Two tiny files on one stream close before either chunk has a slot. One
        close position per stream keeps only the second, and the first file
@@ -39,7 +44,7 @@ case, and says so where none does yet.
      - Chunk tags are allocated when a chunk opens, and each tag holds its own
        close position, so closes cannot overwrite each other. Tags are
        reserved at issue.
-     - staging unit bench test tiny_files
+     - staging unit bench test tiny_files; top-level test tiny_files
    * - R4
      - Files ending in short or empty final beats. Padding without releasing
        leaks ring space until the stream never gets room and the shared port
@@ -47,7 +52,8 @@ case, and says so where none does yet.
      - serious, hang
      - A final beat of 1 to 7 bytes is padded to a half word and released with
        its chunk. A final beat of zero bytes takes no ring space.
-     - staging unit bench test small_files (600 files, every final-beat length 0 to 8)
+     - staging unit bench test small_files (600 files, every final-beat length
+       0 to 8); top-level test small_files
    * - R5
      - A TLAST beat whose kept bytes and residue come to 9 to 15 needs two
        queue writes through one write port.
@@ -86,13 +92,15 @@ case, and says so where none does yet.
      - serious, wrong boundaries
      - CTRL.ENABLE resets to 0 and holds TREADY low. Configuration is written
        while ENABLE is clear and the block is idle.
-     - ingress unit bench test enable (beat in the first cycle after reset waits for CTRL.ENABLE)
+     - ingress unit bench test enable (beat in the first cycle after reset
+       waits for CTRL.ENABLE); top-level test reset_first_cycle
    * - R10
      - After an abort, the beat already presented at the port is taken as a
        new instance, and the next real stream on that TID is appended to it.
      - serious, wrong offsets
      - An abort puts the stream into a drop state until RELEASE.
-     - ingress unit bench test drop (abort with the stream's beat stalled at the port)
+     - ingress unit bench test drop (abort with the stream's beat stalled at
+       the port); top-level test abort_stalled
    * - R11
      - C1 is cut with 4 KiB unhashed and C2 of 2 KiB hashes in a second slot.
        C2's record waits for C1 far beyond 600 cycles.
@@ -128,7 +136,9 @@ case, and says so where none does yet.
      - Open. The polynomial, Gear table, start state, match test and size rules
        must be confirmed against the deployed chunker, and its cut lists for
        sample data added as fixtures.
-     - none yet, see the known issues
+     - none yet, see the known issues. ``make cutcheck`` compares the
+       reference model's cuts with a cut list of the deployed chunker once
+       one is available
    * - S2
      - After an abort, the write pointer is rewound into the middle of a ring
        word whose other half holds the last bytes of a closed, unread chunk.
