@@ -143,7 +143,8 @@ package sd_perf_tests_pkg;
       end
 
       if (out_fire) begin
-        if (record_beat == 0) record_cycle = cycle;
+        // latency runs to the last beat of the record
+        record_cycle = cycle;
         record_words[record_beat] = out_data;
         record_beat++;
         if (out_last || record_beat == SD_RECORD_BEATS) begin
