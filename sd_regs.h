@@ -29,6 +29,7 @@
 #define SD_REG_FREE_PUSH_LO 0x058u
 #define SD_REG_FREE_PUSH_HI 0x05Cu
 #define SD_REG_FREE_LEVEL 0x060u
+#define SD_REG_ABORT_FULL 0x064u
 #define SD_REG_GEAR_INDEX 0x070u
 #define SD_REG_GEAR_DATA_LO 0x074u
 #define SD_REG_GEAR_DATA_HI 0x078u
@@ -87,5 +88,8 @@
 #define SD_BUCKET_BITS_MAX 32u
 #define SD_CHAIN_LIMIT_MAX 255u
 #define SD_FREE_DEPTH 32u
+
+/* ABORT records outstanding per stream; ABORT_FULL is set at this count */
+#define SD_ABORT_DEPTH 4u
 
 #endif

@@ -605,6 +605,12 @@ C header ``sd_regs.h``.
      - RO
      - 0
      - addresses in the free list, 0 to 32
+   * - 0x064
+     - ABORT_FULL
+     - RO
+     - 0
+     - bits 15:0, streams with four ABORT records outstanding, whose ABORT
+       bit a write cannot set
    * - 0x070
      - GEAR_INDEX
      - RW, config
@@ -649,7 +655,9 @@ PSLVERR is returned, and the write has no effect, for:
 * a FREE_PUSH_HI write while the free list holds 32 addresses, or for the
   address 0, which a control word would read as no overflow;
 * a CTRL write that sets ENABLE while MIN_SIZE <= AVG_SIZE <= MAX_SIZE does not
-  hold.
+  hold;
+* an ABORT write whose bits 15:0 select a stream whose ABORT_FULL bit is set in
+  the access phase (see Abort and release).
 
 STATUS.IDLE is set when no stream has an open instance and nothing is in
 flight anywhere in the block: no queued beat, no chunk being hashed, no probe or
@@ -661,7 +669,8 @@ set is refused by the FREE_PUSH_HI write that would push it. GEAR_INDEX wraps
 from 255 to 0 after a GEAR_DATA_HI write.
 
 ABORT, RELEASE, IRQ_STATUS, IRQ_ENABLE, FREE_PUSH and the counters work at any
-time.
+time. An ABORT write is refused only by ABORT_FULL and by the checks that apply
+to every write.
 
 Counters
 ~~~~~~~~
@@ -709,7 +718,7 @@ returns. Read LO first, then HI.
        CHAIN_ERROR
    * - 10
      - 0x150
-     - ABORTS, ABORT records sent
+     - ABORTS, ABORT records sent (a refused ABORT write sends none)
    * - 11
      - 0x158
      - FREE_EMPTY, probes that had to wait for the free list, once per probe
@@ -748,12 +757,10 @@ chunk are discarded in the cycle of the write. Chunks that were already cut
 complete normally and keep their records. The records of an aborted instance
 are therefore a prefix of its chunks, followed by one ABORT record.
 
-Exactly one ABORT record is sent for each stream bit written, also when the
-stream had no open instance. Up to four ABORT records of one stream can wait for
-a chunk tag. Software must not write a stream's ABORT bit again while four of
-its ABORT records are still outstanding. Its count field gives the number of stream
-instances that were squashed. It is 1 in the usual case, 0 when nothing was
-open, and 2 or more when an earlier instance had been accepted up to its TLAST
+Exactly one ABORT record is sent for each stream bit of an accepted ABORT
+write, also when the stream had no open instance. Its count field gives the
+number of stream instances that were squashed. It is 1 in the usual case, 0
+when nothing was open, and 2 or more when an earlier instance had been accepted up to its TLAST
 but its last beats were still queued, so that its tail and its END record were
 lost as well. Nothing of any other stream changes.
 
@@ -767,6 +774,39 @@ stream into the drop state (DROP register). Beats of the stream accepted from
 the abort cycle on are discarded, and not counted in BYTES_IN, until software
 writes the stream's bit to RELEASE. A beat accepted from the cycle after the
 RELEASE access phase on starts a new instance at offset 0.
+
+ABORT records outstanding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stream can have at most four ABORT records outstanding. Each stream bit of an
+accepted ABORT write makes one ABORT record of that stream outstanding from the
+cycle after the write's access phase. The record stops being outstanding in the
+second cycle after the cycle in which its last beat (TLAST set, TID the stream)
+is transferred on ``m_axis``. Only ABORT writes and ABORT records change the
+number. Chunk and END records, the chunk tags, the beats of the stream and its
+drop state play no part in it, and reset sets it to 0 for every stream.
+
+Bit s of ABORT_FULL is set while stream s has four ABORT records outstanding. An
+ABORT write is refused when, in its access phase, bits 15:0 of ``pwdata`` and
+ABORT_FULL have a bit in common. A refused write completes with PSLVERR and has
+no effect at all, also on the streams of its mask that had room: no stream is
+aborted or enters the drop state, no ABORT record is sent and ABORTS does not
+count. An accepted write has the effect described above on every stream of its
+mask. A write with bits 15:0 equal to 0 is accepted and does nothing. Bits
+31:16 are ignored.
+
+Software that gets PSLVERR on an ABORT write reads ABORT_FULL until the bits it
+needs are clear and writes again. A stalled record sink holds the ABORT records
+that are waiting, so their streams stay full until ``m_axis`` moves again.
+
+For example, with ``m_axis_tready`` held low and stream 0 open with no chunk
+cut yet, six ABORT writes of 0x0001 in a row give four accepted writes and two
+refused ones. ABORT_FULL reads 0x0001 from the cycle after the fourth access
+phase. A write of 0xFFFF is then refused, and none of the sixteen streams is
+aborted, while a write of 0xFFFE is accepted and aborts streams 1 to 15. When
+``m_axis_tready`` rises, stream 0 sends its four ABORT records, the first with
+count 1 and the others with count 0. Bit 0 of ABORT_FULL clears in the second
+cycle after the last beat of the first of them.
 
 Where requests meet
 -------------------
@@ -790,7 +830,24 @@ Where requests meet
      - not possible, they are separate registers; RELEASE before ABORT has no
        effect on a stream that is not in the drop state
    * - two ABORT writes in a row
-     - two ABORT records; the second has count 0
+     - two ABORT records; the second has count 0; the first already counts as
+       outstanding in the access phase of the second
+   * - ABORT write selecting a stream whose ABORT_FULL bit is set
+     - PSLVERR; no effect on any stream of the mask, no ABORT record, not
+       counted in ABORTS
+   * - ABORT write and the last beat of one of the stream's ABORT records in
+       the access phase or the cycle before
+     - the record is still outstanding, so the write is refused if it is the
+       stream's fourth; from the second cycle after that beat it no longer
+       counts
+   * - refused ABORT write and a beat of the same stream accepted in its access
+       phase or later
+     - the beat belongs to the stream's instance as if no write had been made
+   * - refused ABORT write and RELEASE, FREE_PUSH or a counter read
+     - each is unaffected by the refusal; DROP does not change
+   * - ABORT write and a read of ABORT_FULL
+     - a read returns the value in its own access phase; a write accepted in
+       an earlier access phase is already included
    * - equal digests in flight
      - one memory probe, the others DUPLICATE with its locator; which one is
        NEW is free

@@ -26,6 +26,7 @@ localparam [11:0] SD_REG_LOCATOR_NEXT_HI = 12'h054;
 localparam [11:0] SD_REG_FREE_PUSH_LO = 12'h058;
 localparam [11:0] SD_REG_FREE_PUSH_HI = 12'h05C;
 localparam [11:0] SD_REG_FREE_LEVEL = 12'h060;
+localparam [11:0] SD_REG_ABORT_FULL = 12'h064;
 localparam [11:0] SD_REG_GEAR_INDEX = 12'h070;
 localparam [11:0] SD_REG_GEAR_DATA_LO = 12'h074;
 localparam [11:0] SD_REG_GEAR_DATA_HI = 12'h078;
@@ -66,3 +67,6 @@ localparam [63:0] SD_MASK_STRICT_RESET = 64'h7FFF_0000_0000_0000;
 localparam [63:0] SD_MASK_LOOSE_RESET = 64'h7FF0_0000_0000_0000;
 localparam [5:0] SD_BUCKETS_RESET = 6'd10;
 localparam [7:0] SD_CHAIN_LIMIT_RESET = 8'd8;
+
+// ABORT records outstanding per stream, ABORT_FULL set at this count
+localparam integer SD_ABORT_DEPTH = 4;
