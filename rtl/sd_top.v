@@ -221,6 +221,7 @@ module sd_top (
   wire                            rec_evt_duplicate;
   wire                            rec_evt_error;
   wire                            rec_evt_abort;
+  wire [         SD_STREAM_W-1:0] rec_evt_abort_stream;
 
   wire                            blk_idle;
 
@@ -281,6 +282,7 @@ module sd_top (
       .rec_evt_duplicate  (rec_evt_duplicate),
       .rec_evt_error      (rec_evt_error),
       .rec_evt_abort      (rec_evt_abort),
+      .rec_evt_abort_stream(rec_evt_abort_stream),
       .idx_evt_probe      (idx_evt_probe),
       .idx_evt_merged     (idx_evt_merged),
       .idx_evt_read       (idx_evt_read),
@@ -620,7 +622,8 @@ module sd_top (
       .rec_evt_new      (rec_evt_new),
       .rec_evt_duplicate(rec_evt_duplicate),
       .rec_evt_error    (rec_evt_error),
-      .rec_evt_abort    (rec_evt_abort)
+      .rec_evt_abort    (rec_evt_abort),
+      .rec_evt_abort_stream(rec_evt_abort_stream)
   );
 
 endmodule

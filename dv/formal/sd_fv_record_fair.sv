@@ -33,6 +33,7 @@ module sd_fv_record_fair #(
   wire        rec_evt_duplicate;
   wire        rec_evt_error;
   wire        rec_evt_abort;
+  wire [ 3:0] rec_evt_abort_stream;
 
   // The head ready bits and the table reads are cut points in the proof
   // script, so the order lists may present any stream at any time.
@@ -81,7 +82,8 @@ module sd_fv_record_fair #(
       .rec_evt_new      (rec_evt_new),
       .rec_evt_duplicate(rec_evt_duplicate),
       .rec_evt_error    (rec_evt_error),
-      .rec_evt_abort    (rec_evt_abort)
+      .rec_evt_abort    (rec_evt_abort),
+      .rec_evt_abort_stream(rec_evt_abort_stream)
   );
 
   // reset in the first cycle only

@@ -239,7 +239,7 @@ module sd_dispatch_checker (
     for (genvar s = 0; s < SD_NUM_STREAMS; s++) begin : g_stream
       a_marker_room :
       assert property (@(posedge clk) disable iff (!rst_n) tok_hit[s] |-> mark_cnt_q[s] < 3'(MARK_DEPTH))
-      else fail($sformatf("too many ABORT markers waiting on stream %0d", s));
+      else fail($sformatf("fifth ABORT marker waiting on stream %0d, ABORT_FULL let it in", s));
 
       a_marker_after_drop :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,7 +37,10 @@ module sd_record_checker (
     input logic       skip_pending,
     input logic       out_done,
     input logic       fmt_done,
-    input logic       prep_valid
+    input logic       prep_valid,
+    input logic [1:0] out_kind,
+    input logic       rec_evt_abort,
+    input logic [3:0] rec_evt_abort_stream
 );
 
   // An asynchronous reset that is low from time zero has no edge in
@@ -48,6 +51,7 @@ module sd_record_checker (
   localparam int NUM_TAGS = 64;
   localparam int NUM_STREAMS = 16;
   localparam logic [1:0] KIND_CHUNK = 2'd0;
+  localparam logic [1:0] KIND_ABORT = 2'd2;
 
   // AXI4-Stream source rules
   property p_hold;
@@ -75,6 +79,16 @@ module sd_record_checker (
       dsp_app0_valid && dsp_app1_valid |-> dsp_app0_tag != dsp_app1_tag);
 
   // free path
+  // the ABORT event names the stream of the ABORT record that just left, and
+  // nothing else raises it
+  a_abort_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready && m_axis_tlast && out_kind == KIND_ABORT |=>
+      rec_evt_abort && rec_evt_abort_stream == $past(m_axis_tid));
+  a_abort_event_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axis_tvalid && m_axis_tready && m_axis_tlast && out_kind == KIND_ABORT) |=> !rec_evt_abort);
+
   a_skip_alone :
   assert property (@(posedge clk) disable iff (!rst_n) skip_pending |-> !skip && !out_done);
   a_prep_free :
@@ -247,7 +261,10 @@ bind sd_record sd_record_checker u_sd_record_checker (
     .skip_pending    (skip_pending_q),
     .out_done        (out_done),
     .fmt_done        (fmt_done),
-    .prep_valid      (prep_valid_q)
+    .prep_valid      (prep_valid_q),
+    .out_kind        (out_kind_q),
+    .rec_evt_abort   (rec_evt_abort),
+    .rec_evt_abort_stream(rec_evt_abort_stream)
 );
 
 // ===========================================================================

@@ -29,8 +29,17 @@ module sd_regs_checker (
     input logic [15:0] reg_release_mask,
 
     input logic [2:0] irq_status,
-    input logic [2:0] irq_enable
+    input logic [2:0] irq_enable,
+
+    input logic        abort_write,
+    input logic [31:0] pwdata,
+    input logic [15:0] abort_full,
+    input logic [ 2:0] abort_pending[16],
+    input logic        rec_evt_abort,
+    input logic [ 3:0] rec_evt_abort_stream
 );
+
+  localparam int ABORT_DEPTH = 4;
 
   // An asynchronous reset that is low from time zero has no edge in
   // simulation, so the flops only take their reset value at the first clock.
@@ -75,6 +84,27 @@ module sd_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) reg_abort_valid |-> reg_abort_mask != 16'd0);
   a_release_mask :
   assert property (@(posedge clk) disable iff (!rst_n) reg_release_valid |-> reg_release_mask != 16'd0);
+
+  // An ABORT write that selects a full stream is refused whole, and a stream
+  // never has more than four ABORT records outstanding.
+  a_abort_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_write && (pwdata[15:0] & abort_full) != 16'd0 |-> pslverr ##1 !reg_abort_valid);
+  a_abort_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_abort_valid |-> ($past(abort_full) & reg_abort_mask) == 16'd0);
+  a_abort_record_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_evt_abort |-> abort_pending[rec_evt_abort_stream] != 3'd0);
+  generate
+    for (genvar s = 0; s < 16; s++) begin : g_abort
+      a_abort_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) abort_pending[s] <= 3'(ABORT_DEPTH));
+      a_abort_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          abort_full[s] == (abort_pending[s] == 3'(ABORT_DEPTH)));
+    end
+  endgenerate
 
   // configuration holds while enabled
   a_config_stable :
@@ -141,5 +171,11 @@ bind sd_regs sd_regs_checker u_sd_regs_checker (
     .reg_release_valid(reg_release_valid),
     .reg_release_mask (reg_release_mask),
     .irq_status       (irq_status_q),
-    .irq_enable       (irq_enable_q)
+    .irq_enable       (irq_enable_q),
+    .abort_write      (access && write_q && sel_q == SEL_ABORT),
+    .pwdata           (pwdata),
+    .abort_full       (abort_full),
+    .abort_pending    (abort_pending_q),
+    .rec_evt_abort    (rec_evt_abort),
+    .rec_evt_abort_stream(rec_evt_abort_stream)
 );

@@ -51,11 +51,12 @@ module sd_record (
     input  wire        m_axis_tready,
 
     output wire rec_idle,
-    output reg  rec_evt_chunk,
-    output reg  rec_evt_new,
-    output reg  rec_evt_duplicate,
-    output reg  rec_evt_error,
-    output reg  rec_evt_abort
+    output reg rec_evt_chunk,
+    output reg rec_evt_new,
+    output reg rec_evt_duplicate,
+    output reg rec_evt_error,
+    output reg rec_evt_abort,
+    output reg [3:0] rec_evt_abort_stream
 );
 
   `include "sd_params.vh"
@@ -442,15 +443,16 @@ module sd_record (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_free_valid    <= 1'b0;
-      rec_free_tag      <= {SD_TAG_W{1'b0}};
-      skip_pending_q    <= 1'b0;
-      skip_tag_q        <= {SD_TAG_W{1'b0}};
-      rec_evt_chunk     <= 1'b0;
-      rec_evt_new       <= 1'b0;
-      rec_evt_duplicate <= 1'b0;
-      rec_evt_error     <= 1'b0;
-      rec_evt_abort     <= 1'b0;
+      rec_free_valid       <= 1'b0;
+      rec_free_tag         <= {SD_TAG_W{1'b0}};
+      skip_pending_q       <= 1'b0;
+      skip_tag_q           <= {SD_TAG_W{1'b0}};
+      rec_evt_chunk        <= 1'b0;
+      rec_evt_new          <= 1'b0;
+      rec_evt_duplicate    <= 1'b0;
+      rec_evt_error        <= 1'b0;
+      rec_evt_abort        <= 1'b0;
+      rec_evt_abort_stream <= {SD_STREAM_W{1'b0}};
     end else begin
       rec_free_valid <= out_done || skip || skip_pending_q;
       if (out_done) begin
@@ -465,11 +467,12 @@ module sd_record (
         skip_tag_q <= pick_tag_q;
       end
 
-      rec_evt_chunk     <= out_done && out_chunk;
-      rec_evt_new       <= out_done && out_chunk && out_result_q == SD_RESULT_NEW;
-      rec_evt_duplicate <= out_done && out_chunk && out_result_q == SD_RESULT_DUPLICATE;
-      rec_evt_error     <= out_done && out_chunk && out_error;
-      rec_evt_abort     <= out_done && out_kind_q == SD_KIND_ABORT;
+      rec_evt_chunk        <= out_done && out_chunk;
+      rec_evt_new          <= out_done && out_chunk && out_result_q == SD_RESULT_NEW;
+      rec_evt_duplicate    <= out_done && out_chunk && out_result_q == SD_RESULT_DUPLICATE;
+      rec_evt_error        <= out_done && out_chunk && out_error;
+      rec_evt_abort        <= out_done && out_kind_q == SD_KIND_ABORT;
+      rec_evt_abort_stream <= out_stream_q;
     end
   end
 

@@ -60,6 +60,7 @@ module sd_regs (
     input wire rec_evt_duplicate,
     input wire rec_evt_error,
     input wire rec_evt_abort,
+    input wire [3:0] rec_evt_abort_stream,
     input wire idx_evt_probe,
     input wire idx_evt_merged,
     input wire idx_evt_read,
@@ -111,6 +112,7 @@ module sd_regs (
   localparam [SEL_W-1:0] SEL_GEAR_HI = 5'd27;
   localparam [SEL_W-1:0] SEL_COUNTER_LO = 5'd28;
   localparam [SEL_W-1:0] SEL_COUNTER_HI = 5'd29;
+  localparam [SEL_W-1:0] SEL_ABORT_FULL = 5'd30;
 
   localparam integer COUNTER_W = 4;
   localparam integer COUNTER_SPAN_INT = 8 * SD_NUM_COUNTERS;
@@ -118,6 +120,9 @@ module sd_regs (
   localparam [SD_BUCKET_BITS_W-1:0] BUCKET_BITS_MAX = SD_BUCKET_BITS_MAX[SD_BUCKET_BITS_W-1:0];
   localparam [31:0] SIZE_FLOOR = SD_SIZE_FLOOR;
   localparam [31:0] SIZE_CEIL = SD_SIZE_CEIL;
+  localparam integer ABORT_CNT_W = 3;
+  localparam [ABORT_CNT_W-1:0] ABORT_CNT_ONE = 3'd1;
+  localparam [ABORT_CNT_W-1:0] ABORT_CNT_FULL = SD_ABORT_DEPTH[ABORT_CNT_W-1:0];
 
   reg ready_q;
   reg [SEL_W-1:0] sel_q;
@@ -138,6 +143,8 @@ module sd_regs (
   reg [31:0] free_low_q;
   reg [SD_GEAR_AW-1:0] gear_index_q;
   reg [31:0] gear_low_q;
+  reg [ABORT_CNT_W-1:0] abort_pending_q[0:SD_NUM_STREAMS-1];
+  reg [SD_NUM_STREAMS-1:0] abort_full;
 
   // setup phase decode
   wire setup = psel && !penable;
@@ -145,6 +152,7 @@ module sd_regs (
   wire counter_hit = paddr >= SD_REG_CNT_BASE && counter_offset < COUNTER_SPAN && paddr[1:0] == 2'd0;
 
   reg [SEL_W-1:0] sel_d;
+  integer stream;
 
   always @* begin
     case (paddr)
@@ -172,6 +180,7 @@ module sd_regs (
       SD_REG_FREE_PUSH_LO:    sel_d = SEL_FREE_LO;
       SD_REG_FREE_PUSH_HI:    sel_d = SEL_FREE_HI;
       SD_REG_FREE_LEVEL:      sel_d = SEL_FREE_LEVEL;
+      SD_REG_ABORT_FULL:      sel_d = SEL_ABORT_FULL;
       SD_REG_GEAR_INDEX:      sel_d = GEAR_BUILD ? SEL_GEAR_INDEX : SEL_NONE;
       SD_REG_GEAR_DATA_LO:    sel_d = GEAR_BUILD ? SEL_GEAR_LO : SEL_NONE;
       SD_REG_GEAR_DATA_HI:    sel_d = GEAR_BUILD ? SEL_GEAR_HI : SEL_NONE;
@@ -192,9 +201,9 @@ module sd_regs (
       {pwdata[15:0], free_low_q} != 48'd0;
   wire sizes_ordered = reg_min_size <= reg_avg_size && reg_avg_size <= reg_max_size;
 
-  reg  read_ok_d;
-  reg  write_ok_d;
-  reg  config_d;
+  reg read_ok_d;
+  reg write_ok_d;
+  reg config_d;
 
   always @* begin
     read_ok_d  = 1'b1;
@@ -205,7 +214,7 @@ module sd_regs (
         read_ok_d  = 1'b0;
         write_ok_d = 1'b0;
       end
-      SEL_ID, SEL_STATUS, SEL_DROP, SEL_FREE_LEVEL, SEL_COUNTER_LO, SEL_COUNTER_HI: begin
+      SEL_ID, SEL_STATUS, SEL_DROP, SEL_FREE_LEVEL, SEL_ABORT_FULL, SEL_COUNTER_LO, SEL_COUNTER_HI: begin
         write_ok_d = 1'b0;
       end
       SEL_ABORT, SEL_RELEASE, SEL_FREE_LO: begin
@@ -281,7 +290,10 @@ module sd_regs (
   // access phase
   wire access = psel && penable && ready_q;
   wire config_open = !reg_enable && idle_q;
-  wire write_allowed = write_ok_q && (config_open || !config_q) && !(free_push_q && idx_free_full);
+  // An ABORT write is refused whole when any stream of its mask is full.
+  wire abort_refused = sel_q == SEL_ABORT && (pwdata[SD_NUM_STREAMS-1:0] & abort_full) != 0;
+  wire write_allowed = write_ok_q && (config_open || !config_q) && !(free_push_q && idx_free_full) &&
+      !abort_refused;
   wire commit = access && write_q && write_allowed;
   wire capture = access && !write_q && read_ok_q && sel_q == SEL_COUNTER_LO;
 
@@ -350,6 +362,7 @@ module sd_regs (
       SEL_LOCATOR_LO: read_value = idx_locator_next[31:0];
       SEL_LOCATOR_HI: read_value = idx_locator_next[63:32];
       SEL_FREE_LEVEL: read_value[SD_FREE_LEVEL_W-1:0] = idx_free_level;
+      SEL_ABORT_FULL: read_value[SD_NUM_STREAMS-1:0] = abort_full;
       SEL_GEAR_INDEX: read_value[SD_GEAR_AW-1:0] = gear_index_q;
       SEL_COUNTER_LO: read_value = counter_low[counter_q];
       SEL_COUNTER_HI: read_value = capture_q;
@@ -384,6 +397,30 @@ module sd_regs (
       drop_q <= ing_drop;
       if (capture) begin
         capture_q <= counter_high[counter_q];
+      end
+    end
+  end
+
+  // ABORT records outstanding per stream
+  wire abort_accept = commit && sel_q == SEL_ABORT;
+
+  always @* begin
+    for (stream = 0; stream < SD_NUM_STREAMS; stream = stream + 1) begin
+      abort_full[stream] = abort_pending_q[stream] == ABORT_CNT_FULL;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stream = 0; stream < SD_NUM_STREAMS; stream = stream + 1) begin
+        abort_pending_q[stream] <= {ABORT_CNT_W{1'b0}};
+      end
+    end else begin
+      for (stream = 0; stream < SD_NUM_STREAMS; stream = stream + 1) begin
+        abort_pending_q[stream] <= abort_pending_q[stream] +
+            ((abort_accept && pwdata[stream]) ? ABORT_CNT_ONE : {ABORT_CNT_W{1'b0}}) -
+            ((rec_evt_abort && rec_evt_abort_stream == stream[SD_STREAM_W-1:0]) ?
+              ABORT_CNT_ONE : {ABORT_CNT_W{1'b0}});
       end
     end
   end

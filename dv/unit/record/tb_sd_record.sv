@@ -67,6 +67,7 @@ module tb_sd_record;
   wire rec_evt_duplicate;
   wire rec_evt_error;
   wire rec_evt_abort;
+  wire [3:0] rec_evt_abort_stream;
 
   sd_record dut (
       .clk              (clk),
@@ -113,7 +114,8 @@ module tb_sd_record;
       .rec_evt_new      (rec_evt_new),
       .rec_evt_duplicate(rec_evt_duplicate),
       .rec_evt_error    (rec_evt_error),
-      .rec_evt_abort    (rec_evt_abort)
+      .rec_evt_abort    (rec_evt_abort),
+      .rec_evt_abort_stream(rec_evt_abort_stream)
   );
 
   // ---------------------------------------------------------------------------
@@ -194,6 +196,8 @@ module tb_sd_record;
   int seen_duplicate;
   int seen_error;
   int seen_abort;
+  int expect_abort_stream[NUM_STREAMS];
+  int seen_abort_stream[NUM_STREAMS];
   bit passed;
 
   function automatic void fail(input string reason);
@@ -498,7 +502,10 @@ module tb_sd_record;
           else if (nodes[record_tag].result == RESULT_DUPLICATE) expect_duplicate++;
           else expect_error++;
         end
-        KIND_ABORT: expect_abort++;
+        KIND_ABORT: begin
+          expect_abort++;
+          expect_abort_stream[s]++;
+        end
         default: ;
       endcase
       beat_index = 0;
@@ -587,6 +594,7 @@ module tb_sd_record;
     seen_duplicate += int'(rec_evt_duplicate);
     seen_error += int'(rec_evt_error);
     seen_abort += int'(rec_evt_abort);
+    if (rec_evt_abort === 1'b1) seen_abort_stream[rec_evt_abort_stream]++;
     if (rec_free_valid === 1'b1) take_free();
 
     m_axis_tready = ready_force >= 0 ? ready_force[0] : $urandom_range(0, 99) < ready_percent;
@@ -663,6 +671,14 @@ module tb_sd_record;
            seen_abort,
            expect_abort
            ));
+    foreach (seen_abort_stream[n])
+      if (seen_abort_stream[n] != expect_abort_stream[n])
+        fail($sformatf(
+             "ABORT events of stream %0d: %0d, expected %0d",
+             n,
+             seen_abort_stream[n],
+             expect_abort_stream[n]
+             ));
   endtask
 
   function automatic void clear_events();
@@ -676,6 +692,10 @@ module tb_sd_record;
     seen_duplicate = 0;
     seen_error = 0;
     seen_abort = 0;
+    foreach (seen_abort_stream[n]) begin
+      expect_abort_stream[n] = 0;
+      seen_abort_stream[n]   = 0;
+    end
   endfunction
 
   task automatic run_traffic(input int cycles, input int ready, input int dispatch_rate,

@@ -13,6 +13,8 @@ module tb_sd_regs;
   localparam int WATCHDOG_CYCLES = 300000;
   localparam int NUM_COUNTERS = 12;
   localparam int FREE_DEPTH = 32;
+  localparam int ABORT_DEPTH = 4;
+  localparam int NUM_MAPPED = 28;
 
   // register offsets, typed in from the register map
   localparam logic [11:0] A_ID = 12'h000;
@@ -39,6 +41,7 @@ module tb_sd_regs;
   localparam logic [11:0] A_FREE_LO = 12'h058;
   localparam logic [11:0] A_FREE_HI = 12'h05C;
   localparam logic [11:0] A_FREE_LEVEL = 12'h060;
+  localparam logic [11:0] A_ABORT_FULL = 12'h064;
   localparam logic [11:0] A_GEAR_INDEX = 12'h070;
   localparam logic [11:0] A_GEAR_LO = 12'h074;
   localparam logic [11:0] A_GEAR_HI = 12'h078;
@@ -96,6 +99,7 @@ module tb_sd_regs;
   logic index_error_event = 1'b0;
   logic chain_error_event = 1'b0;
   logic pop_pulse = 1'b0;
+  logic [3:0] abort_event_stream = '0;
 
   // index stand-in: locator register and free-list level
   logic [63:0] locator_q;
@@ -163,6 +167,7 @@ module tb_sd_regs;
       .idx_evt_spill      (events[8]),
       .rec_evt_error      (events[9]),
       .rec_evt_abort      (events[10]),
+      .rec_evt_abort_stream(abort_event_stream),
       .idx_evt_free_empty (events[11]),
       .idx_evt_index_error(index_error_event),
       .idx_evt_chain_error(chain_error_event)
@@ -187,6 +192,7 @@ module tb_sd_regs;
   bit [31:0] m_gear_low;
   bit [31:0] m_capture;
   bit [63:0] m_count[NUM_COUNTERS];
+  int m_abort_pending[16];
 
   // block status as the registers sampled it on the last edge
   bit seen_idle;
@@ -197,6 +203,7 @@ module tb_sd_regs;
   bit [3:0] drive_bytes;
   bit [11:0] drive_events;
   bit [2:0] drive_irq;
+  bit [3:0] drive_abort_stream;
 
   // pulses expected after the current access
   bit expect_gear;
@@ -221,6 +228,8 @@ module tb_sd_regs;
     bit [3:0] strb;
     bit [2:0] irq_with_access;
     bit reset_in_access;
+    bit abort_with_access;
+    bit [3:0] abort_stream;
   } request_t;
 
   localparam int APB_IDLE = 0;
@@ -273,6 +282,7 @@ module tb_sd_regs;
     m_gear_low = '0;
     m_capture = '0;
     foreach (m_count[n]) m_count[n] = '0;
+    foreach (m_abort_pending[n]) m_abort_pending[n] = 0;
     expect_gear = 1'b0;
     expect_locator = 1'b0;
     expect_free = 1'b0;
@@ -283,6 +293,12 @@ module tb_sd_regs;
 
   function automatic bit config_open();
     return !m_enable && seen_idle && seen_open == 16'd0;
+  endfunction
+
+  function automatic bit [15:0] abort_full();
+    bit [15:0] full;
+    foreach (m_abort_pending[n]) full[n] = m_abort_pending[n] >= ABORT_DEPTH;
+    return full;
   endfunction
 
   function automatic bit size_ok(input bit [31:0] value);
@@ -307,7 +323,7 @@ module tb_sd_regs;
       readable = 1'b1;
     end else begin
       case (addr)
-        A_ID, A_STATUS, A_DROP, A_FREE_LEVEL: readable = 1'b1;
+        A_ID, A_STATUS, A_DROP, A_FREE_LEVEL, A_ABORT_FULL: readable = 1'b1;
         A_CTRL, A_IRQ_STATUS, A_IRQ_ENABLE: begin
           readable = 1'b1;
           writable = 1'b1;
@@ -367,6 +383,7 @@ module tb_sd_regs;
         A_LOC_LO: rdata = locator_q[31:0];
         A_LOC_HI: rdata = locator_q[63:32];
         A_FREE_LEVEL: rdata = 32'(free_level_q);
+        A_ABORT_FULL: rdata = {16'd0, abort_full()};
         A_GEAR_INDEX: rdata = 32'(m_gear_index);
         default: ;
       endcase
@@ -385,6 +402,7 @@ module tb_sd_regs;
       in_range = data[31:16] == 16'd0 && m_free_low[6:0] == 7'd0 && free_level_q < FREE_DEPTH &&
           {data[15:0], m_free_low} != 48'd0;
       A_CTRL: in_range = !data[0] || (m_min <= m_avg && m_avg <= m_max);
+      A_ABORT: in_range = (data[15:0] & abort_full()) == 16'd0;
       default: ;
     endcase
 
@@ -398,6 +416,7 @@ module tb_sd_regs;
       A_ABORT: begin
         expect_abort = data[15:0] != 16'd0;
         expect_abort_mask = data[15:0];
+        foreach (m_abort_pending[n]) m_abort_pending[n] += int'(data[n]);
       end
       A_RELEASE: begin
         expect_release = data[15:0] != 16'd0;
@@ -524,6 +543,7 @@ module tb_sd_regs;
       // what the last rising edge did
       m_count[0] += 64'(drive_bytes);
       for (int n = 1; n < NUM_COUNTERS; n++) m_count[n] += 64'(drive_events[n]);
+      if (drive_events[10]) m_abort_pending[drive_abort_stream]--;
       m_irq_status |= drive_irq;
       seen_idle = blk_idle;
       seen_open = ing_open;
@@ -538,6 +558,13 @@ module tb_sd_regs;
     drive_bytes  = 4'($urandom_range(0, 99) < event_percent ? $urandom_range(0, 8) : 0);
     drive_events = '0;
     for (int n = 1; n < NUM_COUNTERS; n++) drive_events[n] = $urandom_range(0, 99) < event_percent;
+    // an ABORT record only leaves for a stream that has one outstanding
+    if (drive_events[10]) begin
+      int waiting[$];
+      foreach (m_abort_pending[n]) if (m_abort_pending[n] > 0) waiting.push_back(n);
+      if (waiting.size() == 0) drive_events[10] = 1'b0;
+      else drive_abort_stream = 4'(waiting[$urandom_range(0, waiting.size() - 1)]);
+    end
     drive_irq = '0;
     for (int b = 0; b < 3; b++) drive_irq[b] = $urandom_range(0, 999) < irq_percent;
     // FREE_EMPTY counts and sets its status bit from one event
@@ -585,6 +612,10 @@ module tb_sd_regs;
               if (b == 2) drive_events[11] = 1'b1;
             end
           end
+          if (current.abort_with_access) begin
+            drive_events[10]   = 1'b1;
+            drive_abort_stream = current.abort_stream;
+          end
         end
       end
       default: ;
@@ -603,6 +634,7 @@ module tb_sd_regs;
 
     ing_cnt_bytes = drive_bytes;
     events = drive_events;
+    abort_event_stream = drive_abort_stream;
     index_error_event = drive_irq[0];
     chain_error_event = drive_irq[1];
 
@@ -660,12 +692,34 @@ module tb_sd_regs;
     request.strb = strb;
     request.irq_with_access = irq_with_access;
     request.reset_in_access = reset_in_access;
+    request.abort_with_access = 1'b0;
+    request.abort_stream = '0;
     issued_count++;
     id = issued_count;
     requests.push_back(request);
     wait (done_count >= id);
     err   = last_err;
     rdata = last_rdata;
+  endtask
+
+  // An ABORT write with an ABORT record of the given stream leaving in its
+  // access phase.
+  task automatic apb_abort_event(input bit [31:0] data, input bit [3:0] stream, output bit err);
+    request_t request;
+    int id;
+    request.write = 1'b1;
+    request.addr = A_ABORT;
+    request.data = data;
+    request.strb = 4'hF;
+    request.irq_with_access = '0;
+    request.reset_in_access = 1'b0;
+    request.abort_with_access = 1'b1;
+    request.abort_stream = stream;
+    issued_count++;
+    id = issued_count;
+    requests.push_back(request);
+    wait (done_count >= id);
+    err = last_err;
   endtask
 
   task automatic apb(input bit write, input logic [11:0] addr, input bit [31:0] data,
@@ -712,7 +766,7 @@ module tb_sd_regs;
   endtask
 
   function automatic logic [11:0] mapped_address(input int pick);
-    logic [11:0] list[27] = '{
+    logic [11:0] list[NUM_MAPPED] = '{
         A_ID,
         A_CTRL,
         A_STATUS,
@@ -739,9 +793,10 @@ module tb_sd_regs;
         A_FREE_LEVEL,
         A_GEAR_INDEX,
         A_GEAR_LO,
-        A_GEAR_HI
+        A_GEAR_HI,
+        A_ABORT_FULL
     };
-    return list[pick%27];
+    return list[pick%NUM_MAPPED];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -769,6 +824,7 @@ module tb_sd_regs;
     rd_expect(A_LOC_LO, 32'd0);
     rd_expect(A_LOC_HI, 32'd0);
     rd_expect(A_FREE_LEVEL, 32'd0);
+    rd_expect(A_ABORT_FULL, 32'd0);
     for (int n = 0; n < NUM_COUNTERS; n++) begin
       rd_expect(A_COUNTER + 12'(8 * n), 32'd0);
       rd_expect(A_COUNTER + 12'(8 * n + 4), 32'd0);
@@ -791,7 +847,7 @@ module tb_sd_regs;
       wr(A_BASE_HI, $urandom & 32'h0000_FFFF);
       wr(A_BUCKETS, $urandom_range(0, 32));
       wr(A_CHAIN, $urandom_range(1, 255));
-      for (int a = 0; a < 27; a++) begin
+      for (int a = 0; a < NUM_MAPPED; a++) begin
         bit [31:0] value;
         if (mapped_address(
                 a
@@ -852,7 +908,6 @@ module tb_sd_regs;
         12'h002,
         12'h003,
         12'h02C,
-        12'h064,
         12'h068,
         12'h06C,
         12'h07C,
@@ -872,6 +927,7 @@ module tb_sd_regs;
         A_STATUS,
         A_DROP,
         A_FREE_LEVEL,
+        A_ABORT_FULL,
         A_COUNTER,
         A_COUNTER + 12'h004,
         A_COUNTER + 12'h058,
@@ -911,7 +967,7 @@ module tb_sd_regs;
     end
 
     // partial strobes refused on every writable register
-    for (int a = 0; a < 27; a++) begin
+    for (int a = 0; a < NUM_MAPPED; a++) begin
       for (int s = 0; s < 15; s++) begin
         if ($urandom_range(0, 3) == 0) begin
           apb(1'b1, mapped_address(a), 32'd4096, 4'(s), err, rdata);
@@ -1145,6 +1201,55 @@ module tb_sd_regs;
     index_percent = 0;
   endtask
 
+  // ABORT writes against the ABORT records outstanding per stream
+  task automatic test_abort_full();
+    bit err;
+    bit [31:0] rdata;
+    quiet_knobs();
+    tick(2);
+    rd_expect(A_ABORT_FULL, 32'd0);
+
+    // four on stream 0, then refusals that leave every stream alone
+    for (int i = 0; i < ABORT_DEPTH; i++) wr_expect(A_ABORT, 32'h0000_0001, 1'b0);
+    rd_expect(A_ABORT_FULL, 32'h0000_0001);
+    wr_expect(A_ABORT, 32'h0000_0001, 1'b1);
+    wr_expect(A_ABORT, 32'h0000_0001, 1'b1);
+    wr_expect(A_ABORT, 32'h0000_FFFF, 1'b1);
+    wr_expect(A_ABORT, 32'hFFFF_0001, 1'b1);
+    rd_expect(A_ABORT_FULL, 32'h0000_0001);
+    wr_expect(A_ABORT, 32'h0000_FFFE, 1'b0);
+    wr_expect(A_ABORT, 32'h0000_0000, 1'b0);
+    wr_expect(A_ABORT, 32'hFFFF_0000, 1'b0);
+    wr_expect(A_RELEASE, 32'h0000_0001, 1'b0);
+    wr_expect(A_FREE_LO, 32'h0000_0080, 1'b0);
+    apb(1'b1, A_FREE_HI, 32'h0000_0001, 4'hF, err, rdata);
+
+    // every stream full
+    for (int i = 1; i < ABORT_DEPTH; i++) wr_expect(A_ABORT, 32'h0000_FFFE, 1'b0);
+    rd_expect(A_ABORT_FULL, 32'h0000_FFFF);
+    wr_expect(A_ABORT, 32'h0000_8000, 1'b1);
+
+    // a record leaving in the access phase still counts
+    apb_abort_event(32'h0000_0001, 4'd0, err);
+    if (!err) fail("ABORT write accepted in the cycle its stream's record left");
+    rd_expect(A_ABORT_FULL, 32'h0000_FFFE);
+    wr_expect(A_ABORT, 32'h0000_0001, 1'b0);
+    rd_expect(A_ABORT_FULL, 32'h0000_FFFF);
+    apb_abort_event(32'h0000_0002, 4'd5, err);
+    if (!err) fail("ABORT write of a full stream accepted while another stream's record left");
+    wr_expect(A_ABORT, 32'h0000_0020, 1'b0);
+    wr_expect(A_ABORT, 32'h0000_0020, 1'b1);
+
+    // records leave, the streams reopen
+    event_percent = 50;
+    while (m_abort_pending.sum() != 0) tick(1);
+    event_percent = 0;
+    tick(2);
+    rd_expect(A_ABORT_FULL, 32'd0);
+    wr_expect(A_ABORT, 32'h0000_FFFF, 1'b0);
+    rd_expect(A_ABORT_FULL, 32'd0);
+  endtask
+
   task automatic test_random(input int count);
     bit err;
     bit [31:0] rdata;
@@ -1161,7 +1266,7 @@ module tb_sd_regs;
       ))
         0: addr = 12'($urandom) & 12'hFFC;
         1, 2: addr = A_COUNTER + 12'($urandom_range(0, 24) * 4);
-        default: addr = mapped_address($urandom_range(0, 26));
+        default: addr = mapped_address($urandom_range(0, NUM_MAPPED - 1));
       endcase
       if ($urandom_range(0, 19) == 0) addr = addr | 12'($urandom_range(1, 3));
       case ($urandom_range(
@@ -1224,6 +1329,7 @@ module tb_sd_regs;
     test_gear();
     test_free_push();
     test_locator();
+    test_abort_full();
     test_random(3000);
     test_reset_mid_traffic();
     test_random(1000);
