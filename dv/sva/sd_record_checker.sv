@@ -40,7 +40,11 @@ module sd_record_checker (
     input logic       prep_valid,
     input logic [1:0] out_kind,
     input logic       rec_evt_abort,
-    input logic [3:0] rec_evt_abort_stream
+    input logic [3:0] rec_evt_abort_stream,
+    input logic       locator_ren,
+    input logic [5:0] locator_raddr,
+    input logic       locator_wen,
+    input logic [5:0] locator_waddr
 );
 
   // An asynchronous reset that is low from time zero has no edge in
@@ -88,6 +92,11 @@ module sd_record_checker (
   a_abort_event_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(m_axis_tvalid && m_axis_tready && m_axis_tlast && out_kind == KIND_ABORT) |=> !rec_evt_abort);
+
+  // the locator RAM reads a tag only after its result is written
+  a_locator_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locator_ren && locator_wen |-> locator_raddr != locator_waddr);
 
   a_skip_alone :
   assert property (@(posedge clk) disable iff (!rst_n) skip_pending |-> !skip && !out_done);
@@ -264,7 +273,11 @@ bind sd_record sd_record_checker u_sd_record_checker (
     .prep_valid      (prep_valid_q),
     .out_kind        (out_kind_q),
     .rec_evt_abort   (rec_evt_abort),
-    .rec_evt_abort_stream(rec_evt_abort_stream)
+    .rec_evt_abort_stream(rec_evt_abort_stream),
+    .locator_ren     (pick_valid_q),
+    .locator_raddr   (pick_tag_q),
+    .locator_wen     (result_valid_q),
+    .locator_waddr   (result_tag_q)
 );
 
 // ===========================================================================

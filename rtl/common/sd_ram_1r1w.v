@@ -27,6 +27,18 @@ module sd_ram_1r1w #(
           .wdata_in (ram_wdata),
           .wmask_in ({WIDTH{1'b1}})
       );
+    end else if (WIDTH == 64 && DEPTH == 64) begin : g_fakeregfile_64x64
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (ram_ren),
+          .raddr_in (ram_raddr),
+          .rdata_out(ram_rdata),
+          .wen_in   (ram_wen),
+          .waddr_in (ram_waddr),
+          .wdata_in (ram_wdata),
+          .wmask_in ({WIDTH{1'b1}})
+      );
     end else begin : g_flops
       sd_ram_1r1w_model #(
           .WIDTH (WIDTH),

@@ -163,53 +163,50 @@ module sd_record (
   wire [SD_LEN_W-1:0] read_size;
   wire [1:0] read_reason;
   wire [2:0] read_result;
-  wire [SD_LOCATOR_W-1:0] read_locator;
   wire read_dropped;
 
   sd_record_table u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .app0_valid    (app0_valid_q),
-      .app0_tag      (app0_tag_q),
-      .app0_stream   (app0_stream_q),
-      .app0_kind     (app0_kind_q),
-      .app0_offset   (app0_offset_q),
-      .app0_count    (app0_count_q),
-      .app1_valid    (app1_valid_q),
-      .app1_tag      (app1_tag_q),
-      .app1_stream   (app1_stream_q),
-      .app1_kind     (app1_kind_q),
-      .app1_offset   (app1_offset_q),
-      .app1_count    (app1_count_q),
-      .close0_valid  (close0_valid_q),
-      .close0_tag    (close0_tag_q),
-      .close0_len    (close0_len_q),
-      .close0_reason (close0_reason_q),
-      .close1_valid  (close1_valid_q),
-      .close1_tag    (close1_tag_q),
-      .close1_len    (close1_len_q),
-      .close1_reason (close1_reason_q),
-      .drop_valid    (drop_valid_q),
-      .drop_tag      (drop_tag_q),
-      .result_valid  (result_valid_q),
-      .result_tag    (result_tag_q),
-      .result_code   (result_code_q),
-      .result_locator(result_locator_q),
-      .pop_valid     (pick_valid_q),
-      .pop_stream    (pick_stream_q),
-      .pop_tag       (pick_tag_q),
-      .stream_ready  (stream_ready),
-      .head_stream   (grant_stream),
-      .head_tag      (head_tag),
-      .lists_empty   (lists_empty),
-      .read_tag      (pick_tag_q),
-      .read_kind     (read_kind),
-      .read_offset   (read_offset),
-      .read_size     (read_size),
-      .read_reason   (read_reason),
-      .read_result   (read_result),
-      .read_locator  (read_locator),
-      .read_dropped  (read_dropped)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .app0_valid   (app0_valid_q),
+      .app0_tag     (app0_tag_q),
+      .app0_stream  (app0_stream_q),
+      .app0_kind    (app0_kind_q),
+      .app0_offset  (app0_offset_q),
+      .app0_count   (app0_count_q),
+      .app1_valid   (app1_valid_q),
+      .app1_tag     (app1_tag_q),
+      .app1_stream  (app1_stream_q),
+      .app1_kind    (app1_kind_q),
+      .app1_offset  (app1_offset_q),
+      .app1_count   (app1_count_q),
+      .close0_valid (close0_valid_q),
+      .close0_tag   (close0_tag_q),
+      .close0_len   (close0_len_q),
+      .close0_reason(close0_reason_q),
+      .close1_valid (close1_valid_q),
+      .close1_tag   (close1_tag_q),
+      .close1_len   (close1_len_q),
+      .close1_reason(close1_reason_q),
+      .drop_valid   (drop_valid_q),
+      .drop_tag     (drop_tag_q),
+      .result_valid (result_valid_q),
+      .result_tag   (result_tag_q),
+      .result_code  (result_code_q),
+      .pop_valid    (pick_valid_q),
+      .pop_stream   (pick_stream_q),
+      .pop_tag      (pick_tag_q),
+      .stream_ready (stream_ready),
+      .head_stream  (grant_stream),
+      .head_tag     (head_tag),
+      .lists_empty  (lists_empty),
+      .read_tag     (pick_tag_q),
+      .read_kind    (read_kind),
+      .read_offset  (read_offset),
+      .read_size    (read_size),
+      .read_reason  (read_reason),
+      .read_result  (read_result),
+      .read_dropped (read_dropped)
   );
 
   // pick
@@ -320,13 +317,43 @@ module sd_record (
     end
   end
 
+  // locators by tag
+  // The read follows the table read by a cycle. A chunk waits at least that
+  // long for its digest, so the locator is in place before the record forms.
+  reg locator_load_q;
+  wire [SD_LOCATOR_W-1:0] locator_rdata;
+
+  sd_ram_1r1w #(
+      .WIDTH (SD_LOCATOR_W),
+      .DEPTH (SD_NUM_TAGS),
+      .ADDR_W(SD_TAG_W)
+  ) u_locator_ram (
+      .clk      (clk),
+      .ram_ren  (pick_valid_q),
+      .ram_raddr(pick_tag_q),
+      .ram_rdata(locator_rdata),
+      .ram_wen  (result_valid_q),
+      .ram_waddr(result_tag_q),
+      .ram_wdata(result_locator_q)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locator_load_q <= 1'b0;
+    end else begin
+      locator_load_q <= pick_valid_q;
+    end
+  end
+
   always @(posedge clk) begin
     if (pick_valid_q) begin
-      fmt_offset_q  <= read_offset;
-      fmt_size_q    <= read_size;
-      fmt_reason_q  <= read_reason;
-      fmt_result_q  <= read_result;
-      fmt_locator_q <= read_locator;
+      fmt_offset_q <= read_offset;
+      fmt_size_q   <= read_size;
+      fmt_reason_q <= read_reason;
+      fmt_result_q <= read_result;
+    end
+    if (locator_load_q) begin
+      fmt_locator_q <= locator_rdata;
     end
   end
 

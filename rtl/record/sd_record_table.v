@@ -32,10 +32,9 @@ module sd_record_table (
     input wire       drop_valid,
     input wire [5:0] drop_tag,
 
-    input wire        result_valid,
-    input wire [ 5:0] result_tag,
-    input wire [ 2:0] result_code,
-    input wire [63:0] result_locator,
+    input wire       result_valid,
+    input wire [5:0] result_tag,
+    input wire [2:0] result_code,
 
     input wire       pop_valid,
     input wire [3:0] pop_stream,
@@ -52,7 +51,6 @@ module sd_record_table (
     output wire [16:0] read_size,
     output wire [ 1:0] read_reason,
     output wire [ 2:0] read_result,
-    output wire [63:0] read_locator,
     output wire        read_dropped
 );
 
@@ -64,7 +62,6 @@ module sd_record_table (
   wire [SD_LEN_W-1:0] size_array[0:SD_NUM_TAGS-1];
   wire [1:0] reason_array[0:SD_NUM_TAGS-1];
   wire [2:0] result_array[0:SD_NUM_TAGS-1];
-  wire [SD_LOCATOR_W-1:0] locator_array[0:SD_NUM_TAGS-1];
   wire [SD_TAG_W-1:0] next_array[0:SD_NUM_TAGS-1];
   wire [SD_NUM_TAGS-1:0] dropped_vec;
   wire [SD_NUM_TAGS-1:0] tag_ready;
@@ -99,7 +96,6 @@ module sd_record_table (
       reg [SD_LEN_W-1:0] size_q;
       reg [1:0] reason_q;
       reg [2:0] result_q;
-      reg [SD_LOCATOR_W-1:0] locator_q;
       reg [SD_TAG_W-1:0] next_q;
       reg closed_q;
       reg result_valid_q;
@@ -176,8 +172,7 @@ module sd_record_table (
         end
 
         if (hit_result) begin
-          result_q  <= result_code;
-          locator_q <= result_locator;
+          result_q <= result_code;
         end
       end
 
@@ -186,7 +181,6 @@ module sd_record_table (
       assign size_array[t] = size_q;
       assign reason_array[t] = reason_q;
       assign result_array[t] = result_q;
-      assign locator_array[t] = locator_q;
       assign next_array[t] = next_q;
       assign dropped_vec[t] = dropped_q;
       assign tag_ready[t] = kind_q != SD_KIND_CHUNK || dropped_q || (closed_q && result_valid_q);
@@ -258,7 +252,6 @@ module sd_record_table (
   assign read_size = size_array[read_tag];
   assign read_reason = reason_array[read_tag];
   assign read_result = result_array[read_tag];
-  assign read_locator = locator_array[read_tag];
   assign read_dropped = dropped_vec[read_tag];
 
 endmodule

@@ -1,5 +1,6 @@
 # sd_record unit bench
-RECORD_BENCH_SRCS := rtl/common/sd_ram_1p.v rtl/common/sd_ram_1p_model.v rtl/record/sd_record_table.v \
+RECORD_BENCH_SRCS := rtl/common/sd_ram_1p.v rtl/common/sd_ram_1p_model.v rtl/common/sd_ram_1r1w.v \
+	rtl/common/sd_ram_1r1w_model.v rtl/record/sd_record_table.v \
 	rtl/record/sd_record.v dv/sva/sd_record_checker.sv dv/unit/record/tb_sd_record.sv
 RECORD_RUN_ARGS := +seed=11 +verilator+seed+11 +verilator+rand+reset+2
 
