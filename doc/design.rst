@@ -476,6 +476,12 @@ dropped, free pending). Per stream it keeps the tag and slot of the open chunk,
 the next sequence number, the tags held for beats in flight and the offset
 after the last cut, which an ABORT record reports.
 
+These fields are in flops. The largest, the length, is 64 x 17 bits, far under
+the 4,096 bits at which an array goes into a RAM macro. The end position and
+the length are also written twice in a cycle, by a close and by the open of
+another tag. The grant queue (64 x 6) and the waiting ABORT counts (16 x 4 x 5)
+are in flops for their size alone.
+
 Tag pool and reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -854,16 +860,62 @@ happen.
 Record unit
 -----------
 
-``sd_record`` keeps the chunk table per tag in flops: kind, offset, length (the
-instance count for an ABORT node), reason, result, locator, the link to the
-next node of the stream, and the flags closed, result valid and dropped. The
-table takes two appends, two closes, a drop and a result in one cycle, which is
-why it is not a RAM. A close can land in the cycle of the append of its chunk
-(a short END chunk), and the flags it sets win over the clear that comes with
-the append. Digests go to a 64 x 256 one-port RAM by tag, written when the index
-accepts a digest. Each stream keeps the head and tail of its order list. The
-head is ready when it is a marker, a dropped chunk, or a closed chunk with its
-result.
+``sd_record`` keeps a chunk table by tag: kind, offset, length (the instance
+count for an ABORT node), reason, result, locator, digest, the link to the next
+node of the stream, and the flags closed, result valid and dropped. The table
+takes two appends, two closes, a drop and a result in one cycle. A close can
+land in the cycle of the append of its chunk (a short END chunk), and the flags
+it sets win over the clear that comes with the append. Each stream keeps the
+head and tail of its order list. The head is ready when it is a marker, a
+dropped chunk, or a closed chunk with its result.
+
+The digest and the locator are written once, by one port, and read once when
+the record forms, so they sit in RAMs. The other fields stay in flops, because
+each is written or read on more than one port in a cycle, and none is over
+4,096 bits.
+
+.. list-table:: Record table storage
+   :header-rows: 1
+
+   * - Field
+     - Size
+     - Storage
+     - Accesses in one cycle
+   * - digest
+     - 64 x 256
+     - one-port RAM (``fakeram7_64x256``)
+     - a write when the index accepts the digest, or the read at R+4
+   * - locator
+     - 64 x 64
+     - 1R1W RAM (``fakeregfile_64x64``)
+     - the write of a result and the read at R+4
+   * - kind, closed, result valid, dropped
+     - 64 x 5
+     - flops
+     - the head of every stream is tested for ready in every cycle
+   * - offset
+     - 64 x 48
+     - flops
+     - a chunk and an END or ABORT node are appended in one cycle
+   * - length, reason
+     - 64 x 19
+     - flops
+     - two closes and two appends
+   * - link
+     - 64 x 6
+     - flops
+     - two appends link and a pop reads
+   * - result
+     - 64 x 3
+     - flops
+     - one write and one read, but the three bits do not fit beside the
+       locator in the 64-bit macro word
+
+The locator read is issued at R+4 with the registered pick tag and lands in
+the format registers at the end of that cycle. A chunk record waits until R+5
+for its digest anyway, so the RAM costs no latency. A result is written at
+least two cycles before its tag can be picked, so the read never meets the
+write of the same tag, which the record checker asserts.
 
 .. list-table:: Record pipeline
    :header-rows: 1
@@ -879,7 +931,8 @@ result.
    * - R+3
      - table read by tag, a dropped node freed instead
    * - R+4
-     - digest RAM read (a digest write wins and the read waits)
+     - digest RAM read (a digest write wins and the read waits), locator RAM
+       read
    * - R+5
      - record formatted into the prep buffer
    * - R+6
@@ -903,6 +956,15 @@ full for FREE_PUSH_HI) to ``pslverr``. The write lands on the edge that ends the
 access. ``pready`` is a register that is high from the first cycle after reset.
 A transfer whose setup phase fell in reset has a cleared decode and completes
 with PSLVERR.
+
+Each stream has a 3-bit count of ABORT records outstanding. An accepted ABORT
+write adds one for every stream of its mask, and ``rec_evt_abort`` takes one
+off the count of ``rec_evt_abort_stream`` a cycle after the record's last beat.
+ABORT_FULL is the set of counts that have reached four. An ABORT write whose
+mask meets ABORT_FULL is refused in the access phase, next to the live
+free-list check, so no stream is aborted by it. The count is kept here rather
+than in dispatch because only the register file sees the write before its
+pulse, and it gives software a rule it can follow at the ports.
 
 ABORT, RELEASE, LOCATOR_NEXT, FREE_PUSH_HI and GEAR_DATA_HI writes reach the
 units as one-cycle pulses in the cycle after the access phase. For ABORT and
@@ -962,8 +1024,12 @@ those chunks complete normally.
 
 ``dsp_hold`` keeps the stream from issuing from A+1 until its marker is
 appended. A marker needs five spare tags (the four of the tag room rule and one
-for itself) and a cycle without an END node on ``app1``. Up to four ABORT markers can
-wait per stream. The stream then stays in the drop state until RELEASE.
+for itself) and a cycle without an END node on ``app1``. Up to four ABORT
+markers can wait per stream, for example while a stalled record sink holds
+every tag. A waiting marker is always one of the stream's ABORT records
+outstanding, so the ABORT_FULL refusal in the register file keeps the four-deep
+marker queue from overflowing, and the dispatch checker asserts it. The stream
+then stays in the drop state until RELEASE.
 
 Budgets
 -------
@@ -1100,6 +1166,10 @@ RAMs
      - ``fakeram7_64x256``
      - 1
      - 16 Ki
+   * - record locators, 64 x 64, 1R1W
+     - ``fakeregfile_64x64``
+     - 1
+     - 4 Ki
    * - index waiter links, 64 x 6, 1R1W
      - flops
      - 1
@@ -1527,6 +1597,9 @@ Units to the registers
        ``rec_evt_error``, ``rec_evt_abort``
      - 1 each
      - a record of that kind or result has left
+   * - ``rec_evt_abort_stream``
+     - 4
+     - stream of the ABORT record that ``rec_evt_abort`` reports
    * - ``idx_evt_probe``, ``idx_evt_merged``, ``idx_evt_read``,
        ``idx_evt_chain_read``, ``idx_evt_spill``
      - 1 each

@@ -169,3 +169,15 @@ case, and says so where none does yet.
        buckets gives CHAIN_ERROR without taking a bucket, writing or using a
        locator.
      - index unit bench test index_chain, top-level test index_chain and the reference model self-test
+   * - S7
+     - The record sink stalls and software writes ABORT to one stream six
+       times in a row. The fifth marker finds the stream's four-deep marker
+       queue full, so a marker is lost or the stream never drains. Software
+       cannot see when ABORT records leave.
+     - serious, lost record or hang
+     - A stream has at most four ABORT records outstanding. An ABORT write that
+       selects a stream with four is refused with PSLVERR and has no effect,
+       and ABORT_FULL shows the full streams.
+     - register unit bench test abort_full (refusals, whole-mask refusal, a
+       record leaving in the access phase); the top-level test with the sink
+       stalled is not written yet
