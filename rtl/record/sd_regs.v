@@ -1,8 +1,8 @@
 // APB4 register file: configuration, Gear table port, free-list push, counters
 // and interrupt. The address decode and every check that depends only on the
 // transfer are registered in the setup phase. The access phase then muxes flops
-// onto prdata and adds the live idle and free-list checks for pslverr, and the
-// write lands on the edge that ends the access.
+// onto prdata and adds the live idle, free-list and ABORT room checks for
+// pslverr, and the write lands on the edge that ends the access.
 // pprot is ignored because every access has the same rights, so its unused
 // port is waived for slang here and for Verilator at the port.
 // verilog_format: off
