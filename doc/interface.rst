@@ -824,7 +824,7 @@ Where requests meet
      - a beat still inside the chunker in that cycle is discarded, so the chunk
        is dropped; a cut whose beat has already left the chunker stands
    * - ABORT write and the digest of a cut chunk of that stream reaching the
-     index in the same cycle
+       index in the same cycle
      - the chunk is unaffected and keeps its record
    * - ABORT and RELEASE of the same stream in one cycle
      - not possible, they are separate registers; RELEASE before ABORT has no
