@@ -51,11 +51,12 @@ module sd_record (
     input  wire        m_axis_tready,
 
     output wire rec_idle,
-    output reg  rec_evt_chunk,
-    output reg  rec_evt_new,
-    output reg  rec_evt_duplicate,
-    output reg  rec_evt_error,
-    output reg  rec_evt_abort
+    output reg rec_evt_chunk,
+    output reg rec_evt_new,
+    output reg rec_evt_duplicate,
+    output reg rec_evt_error,
+    output reg rec_evt_abort,
+    output reg [3:0] rec_evt_abort_stream
 );
 
   `include "sd_params.vh"
@@ -162,53 +163,50 @@ module sd_record (
   wire [SD_LEN_W-1:0] read_size;
   wire [1:0] read_reason;
   wire [2:0] read_result;
-  wire [SD_LOCATOR_W-1:0] read_locator;
   wire read_dropped;
 
   sd_record_table u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .app0_valid    (app0_valid_q),
-      .app0_tag      (app0_tag_q),
-      .app0_stream   (app0_stream_q),
-      .app0_kind     (app0_kind_q),
-      .app0_offset   (app0_offset_q),
-      .app0_count    (app0_count_q),
-      .app1_valid    (app1_valid_q),
-      .app1_tag      (app1_tag_q),
-      .app1_stream   (app1_stream_q),
-      .app1_kind     (app1_kind_q),
-      .app1_offset   (app1_offset_q),
-      .app1_count    (app1_count_q),
-      .close0_valid  (close0_valid_q),
-      .close0_tag    (close0_tag_q),
-      .close0_len    (close0_len_q),
-      .close0_reason (close0_reason_q),
-      .close1_valid  (close1_valid_q),
-      .close1_tag    (close1_tag_q),
-      .close1_len    (close1_len_q),
-      .close1_reason (close1_reason_q),
-      .drop_valid    (drop_valid_q),
-      .drop_tag      (drop_tag_q),
-      .result_valid  (result_valid_q),
-      .result_tag    (result_tag_q),
-      .result_code   (result_code_q),
-      .result_locator(result_locator_q),
-      .pop_valid     (pick_valid_q),
-      .pop_stream    (pick_stream_q),
-      .pop_tag       (pick_tag_q),
-      .stream_ready  (stream_ready),
-      .head_stream   (grant_stream),
-      .head_tag      (head_tag),
-      .lists_empty   (lists_empty),
-      .read_tag      (pick_tag_q),
-      .read_kind     (read_kind),
-      .read_offset   (read_offset),
-      .read_size     (read_size),
-      .read_reason   (read_reason),
-      .read_result   (read_result),
-      .read_locator  (read_locator),
-      .read_dropped  (read_dropped)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .app0_valid   (app0_valid_q),
+      .app0_tag     (app0_tag_q),
+      .app0_stream  (app0_stream_q),
+      .app0_kind    (app0_kind_q),
+      .app0_offset  (app0_offset_q),
+      .app0_count   (app0_count_q),
+      .app1_valid   (app1_valid_q),
+      .app1_tag     (app1_tag_q),
+      .app1_stream  (app1_stream_q),
+      .app1_kind    (app1_kind_q),
+      .app1_offset  (app1_offset_q),
+      .app1_count   (app1_count_q),
+      .close0_valid (close0_valid_q),
+      .close0_tag   (close0_tag_q),
+      .close0_len   (close0_len_q),
+      .close0_reason(close0_reason_q),
+      .close1_valid (close1_valid_q),
+      .close1_tag   (close1_tag_q),
+      .close1_len   (close1_len_q),
+      .close1_reason(close1_reason_q),
+      .drop_valid   (drop_valid_q),
+      .drop_tag     (drop_tag_q),
+      .result_valid (result_valid_q),
+      .result_tag   (result_tag_q),
+      .result_code  (result_code_q),
+      .pop_valid    (pick_valid_q),
+      .pop_stream   (pick_stream_q),
+      .pop_tag      (pick_tag_q),
+      .stream_ready (stream_ready),
+      .head_stream  (grant_stream),
+      .head_tag     (head_tag),
+      .lists_empty  (lists_empty),
+      .read_tag     (pick_tag_q),
+      .read_kind    (read_kind),
+      .read_offset  (read_offset),
+      .read_size    (read_size),
+      .read_reason  (read_reason),
+      .read_result  (read_result),
+      .read_dropped (read_dropped)
   );
 
   // pick
@@ -319,13 +317,43 @@ module sd_record (
     end
   end
 
+  // locators by tag
+  // The read follows the table read by a cycle. A chunk waits at least that
+  // long for its digest, so the locator is in place before the record forms.
+  reg locator_load_q;
+  wire [SD_LOCATOR_W-1:0] locator_rdata;
+
+  sd_ram_1r1w #(
+      .WIDTH (SD_LOCATOR_W),
+      .DEPTH (SD_NUM_TAGS),
+      .ADDR_W(SD_TAG_W)
+  ) u_locator_ram (
+      .clk      (clk),
+      .ram_ren  (pick_valid_q),
+      .ram_raddr(pick_tag_q),
+      .ram_rdata(locator_rdata),
+      .ram_wen  (result_valid_q),
+      .ram_waddr(result_tag_q),
+      .ram_wdata(result_locator_q)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locator_load_q <= 1'b0;
+    end else begin
+      locator_load_q <= pick_valid_q;
+    end
+  end
+
   always @(posedge clk) begin
     if (pick_valid_q) begin
-      fmt_offset_q  <= read_offset;
-      fmt_size_q    <= read_size;
-      fmt_reason_q  <= read_reason;
-      fmt_result_q  <= read_result;
-      fmt_locator_q <= read_locator;
+      fmt_offset_q <= read_offset;
+      fmt_size_q   <= read_size;
+      fmt_reason_q <= read_reason;
+      fmt_result_q <= read_result;
+    end
+    if (locator_load_q) begin
+      fmt_locator_q <= locator_rdata;
     end
   end
 
@@ -442,15 +470,16 @@ module sd_record (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_free_valid    <= 1'b0;
-      rec_free_tag      <= {SD_TAG_W{1'b0}};
-      skip_pending_q    <= 1'b0;
-      skip_tag_q        <= {SD_TAG_W{1'b0}};
-      rec_evt_chunk     <= 1'b0;
-      rec_evt_new       <= 1'b0;
-      rec_evt_duplicate <= 1'b0;
-      rec_evt_error     <= 1'b0;
-      rec_evt_abort     <= 1'b0;
+      rec_free_valid       <= 1'b0;
+      rec_free_tag         <= {SD_TAG_W{1'b0}};
+      skip_pending_q       <= 1'b0;
+      skip_tag_q           <= {SD_TAG_W{1'b0}};
+      rec_evt_chunk        <= 1'b0;
+      rec_evt_new          <= 1'b0;
+      rec_evt_duplicate    <= 1'b0;
+      rec_evt_error        <= 1'b0;
+      rec_evt_abort        <= 1'b0;
+      rec_evt_abort_stream <= {SD_STREAM_W{1'b0}};
     end else begin
       rec_free_valid <= out_done || skip || skip_pending_q;
       if (out_done) begin
@@ -465,11 +494,12 @@ module sd_record (
         skip_tag_q <= pick_tag_q;
       end
 
-      rec_evt_chunk     <= out_done && out_chunk;
-      rec_evt_new       <= out_done && out_chunk && out_result_q == SD_RESULT_NEW;
-      rec_evt_duplicate <= out_done && out_chunk && out_result_q == SD_RESULT_DUPLICATE;
-      rec_evt_error     <= out_done && out_chunk && out_error;
-      rec_evt_abort     <= out_done && out_kind_q == SD_KIND_ABORT;
+      rec_evt_chunk        <= out_done && out_chunk;
+      rec_evt_new          <= out_done && out_chunk && out_result_q == SD_RESULT_NEW;
+      rec_evt_duplicate    <= out_done && out_chunk && out_result_q == SD_RESULT_DUPLICATE;
+      rec_evt_error        <= out_done && out_chunk && out_error;
+      rec_evt_abort        <= out_done && out_kind_q == SD_KIND_ABORT;
+      rec_evt_abort_stream <= out_stream_q;
     end
   end
 
