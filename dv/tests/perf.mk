@@ -1,7 +1,7 @@
 # Performance figures and ring stress tests of sd_top, on both builds. The
 # binaries come from the top-level rule in tests.mk.
 
-PERF_TESTS := perf16 perf1 latency inflight ring_full_cut ring_offsets tiny_files small_files
+PERF_TESTS := perf16 perf1 latency latency_load inflight ring_full_cut ring_offsets tiny_files small_files
 PERF_SEED ?= 1
 PERF_TIMEOUT ?= 600
 PERF_ARGS ?=

@@ -19,6 +19,7 @@ package sd_perf_tests_pkg;
   endclass
 
   class sd_chunk_latency;
+    int              stream;
     longint unsigned offset;
     longint unsigned length;
     int              reason;
@@ -173,6 +174,7 @@ package sd_perf_tests_pkg;
       for (int i = 0; i < 4; i++) digest[64*i+:64] = record_words[SD_REC_BEAT_DIGEST+i];
       key = hex256(digest);
       item = new();
+      item.stream = int'(header[11:8]);
       item.length = longint'(header[63:32]);
       item.offset = longint'(record_words[SD_REC_BEAT_OFFSET][SD_OFFSET_W-1:0]);
       item.reason = int'(header[3:2]);
@@ -210,8 +212,8 @@ package sd_perf_tests_pkg;
 
     function bit has(string name);
       case (name)
-        "perf16", "perf1", "latency", "inflight", "ring_full_cut", "ring_offsets", "tiny_files",
-            "small_files":
+        "perf16", "perf1", "latency", "latency_load", "inflight", "ring_full_cut", "ring_offsets",
+            "tiny_files", "small_files":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -228,6 +230,7 @@ package sd_perf_tests_pkg;
         "perf16":        perf16();
         "perf1":         perf1();
         "latency":       latency();
+        "latency_load":  latency_load();
         "inflight":      inflight();
         "ring_full_cut": ring_full_cut();
         "ring_offsets":  ring_offsets();
@@ -595,6 +598,108 @@ package sd_perf_tests_pkg;
       if (worst > 600)
         fail($sformatf("chunk at offset %0d length %0d took %0d cycles from the start of the block with its last byte to its record",
                        worst_item.offset, worst_item.length, worst));
+      env.end_test();
+    endtask
+
+    // Sixteen streams at full input rate, 8 KiB chunks, every digest a hit
+    // in a full home bucket and 200 cycles of memory. The latency of every
+    // chunk counts, from the start of the block with its last byte to its
+    // record, so this is the same figure as latency but with the rings,
+    // slots and index all busy.
+    task latency_load();
+      sd_cfg c = new();
+      int bytes = scaled(128 * 1024);
+      byte unsigned files[SD_NUM_STREAMS][];
+      bit [SD_DIGEST_W-1:0] by_home[int][$];
+      int chunks = 0;
+      int worst = 0;
+      int over = 0;
+      longint total = 0;
+      int histogram[int];
+      string spread = "";
+      sd_chunk_latency worst_item;
+
+      eight_kib_chunks(c);
+      c.bucket_bits = 14;
+      fixed_memory(200, 0);
+      env.sink.ready_percent = 100;
+      env.source.max_burst = 1;
+      bring_up(c);
+
+      // Chunks are cut by the model ahead of the run. Its scratch stream is a
+      // fresh instance again after each call, so stream 15 can carry data.
+      for (int s = 0; s < SD_NUM_STREAMS; s++) begin
+        byte unsigned data[];
+        sd_record list[$];
+        fill_random(data, bytes);
+        model_chunks(data, list);
+        files[s] = data;
+        foreach (list[i]) by_home[home_index(list[i].digest)].push_back(list[i].digest);
+        chunks += list.size();
+      end
+
+      // full home buckets, each chunk's digest in one of entries 0 to 2
+      begin
+        longint unsigned locator = 64'h7A7E_0000_0000_0000;
+        foreach (by_home[home]) begin
+          bit [SD_DIGEST_W-1:0] entries[$] = by_home[home];
+          longint unsigned locators[$];
+          if (entries.size() > 3) fail($sformatf("%0d chunks share home bucket %0d", entries.size(), home));
+          while (entries.size() < 3) entries.push_back(digest_for_home(home));
+          entries.shuffle();
+          foreach (entries[e]) begin
+            locators.push_back(locator);
+            env.sb.preload(entries[e], locator);
+            locator++;
+          end
+          write_bucket(env.cfg.index_base + 128 * longint'(home), entries, locators, 0);
+        end
+      end
+      note($sformatf("%0d chunks on %0d streams preloaded into %0d full home buckets", chunks,
+                     SD_NUM_STREAMS, by_home.num()));
+
+      watch.timing_on = 1;
+      for (int s = 0; s < SD_NUM_STREAMS; s++) begin
+        byte unsigned data[] = files[s];
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+      end
+      env.end_checks();
+
+      if (env.sb.chunk_records != chunks || env.counters[SD_CNT_DUPLICATE] != chunks ||
+          env.counters[SD_CNT_BUCKET_READS] != chunks || env.counters[SD_CNT_CHAIN_READS] != 0)
+        fail($sformatf("%0d chunks cut ahead, %0d records, %0d DUPLICATE, %0d bucket reads, %0d chain reads",
+                       chunks, env.sb.chunk_records, env.counters[SD_CNT_DUPLICATE],
+                       env.counters[SD_CNT_BUCKET_READS], env.counters[SD_CNT_CHAIN_READS]));
+      if (watch.latencies.size() != chunks)
+        fail($sformatf("%0d latencies for %0d chunk records", watch.latencies.size(), chunks));
+      if (mean_chunk() < 7168.0 || mean_chunk() > 10240.0)
+        fail($sformatf("mean chunk %0.0f bytes is not near 8 KiB", mean_chunk()));
+
+      foreach (watch.latencies[i]) begin
+        sd_chunk_latency item = watch.latencies[i];
+        int bin = int'(item.latency) / 100;
+        if (watch.verbose)
+          note($sformatf("stream %0d chunk offset %0d length %0d: %0d cycles", item.stream,
+                         item.offset, item.length, item.latency));
+        histogram[bin] = histogram.exists(bin) ? histogram[bin] + 1 : 1;
+        total += item.latency;
+        if (item.latency > 600) over++;
+        if (item.latency > worst) begin
+          worst = int'(item.latency);
+          worst_item = item;
+        end
+      end
+      foreach (histogram[bin]) spread = {spread, $sformatf(" %0d:%0d", 100 * bin, histogram[bin])};
+      note($sformatf("chunks by latency in cycles (from:count)%s", spread));
+      note($sformatf("mean chunk %0.0f bytes, %0.3f bytes per cycle at the input, port stalled %0d cycles",
+                     mean_chunk(), watch.busy_rate(), watch.stall_cycles));
+      note($sformatf("worst: stream %0d chunk offset %0d length %0d", worst_item.stream,
+                     worst_item.offset, worst_item.length));
+      note($sformatf("FIGURE latency_load worst %0d mean %0.1f over %0d chunks (target 600)", worst,
+                     real'(total) / real'(chunks), chunks));
+      if (worst > 600)
+        fail($sformatf("%0d of %0d chunks took more than 600 cycles, the worst %0d (stream %0d offset %0d length %0d)",
+                       over, chunks, worst, worst_item.stream, worst_item.offset, worst_item.length));
       env.end_test();
     endtask
 
