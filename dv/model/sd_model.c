@@ -323,6 +323,7 @@ void sd_model_reset(int gear)
     memset(gear_table, 0, sizeof(gear_table));
     memset(counters, 0, sizeof(counters));
     sd_index_clear();
+    sd_abort_clear();
 
     if (sha_context) {
         EVP_MD_CTX_free(sha_context);

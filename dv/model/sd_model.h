@@ -44,6 +44,7 @@ extern "C" {
 
 #define SD_MODEL_NUM_STREAMS 16
 #define SD_MODEL_FREE_DEPTH 32
+#define SD_MODEL_ABORT_DEPTH 4
 
 /* configuration */
 void sd_model_reset(int gear_build);
@@ -68,6 +69,24 @@ int sd_model_pop(int stream, int *kind, unsigned long long *offset, int *length,
 unsigned long long sd_model_state(int stream);
 unsigned long long sd_model_position(int stream);
 int sd_model_chunk_length(int stream);
+
+/*
+ * ABORT records outstanding, in sd_model_abort.c. Cycles are the bench's
+ * own numbers, and calls come in cycle order. sd_model_abort_write takes an
+ * ABORT write whose access phase is in `cycle`. It returns 0 and changes
+ * nothing when a stream of the mask already has four records outstanding,
+ * else 1, and every stream of the mask then has one more from the next cycle
+ * on. The write's records themselves come from sd_model_abort. A record
+ * stops counting in the second cycle after the one that carried its last
+ * beat (sd_model_abort_sent, which returns 0 when the stream had none
+ * outstanding). sd_model_abort_full is ABORT_FULL as read in an access phase
+ * in `cycle`. A reset of the block clears the counts, so does sd_model_reset.
+ */
+int sd_model_abort_write(int mask, long long cycle);
+int sd_model_abort_sent(int stream, long long cycle);
+int sd_model_abort_full(long long cycle);
+int sd_model_abort_outstanding(int stream, long long cycle);
+void sd_model_abort_clear(void);
 
 /*
  * Window hashes recomputed from scratch. w0 bits 7:0 hold the oldest of the

@@ -22,6 +22,13 @@ import "DPI-C" function longint unsigned sd_model_state(input int stream);
 import "DPI-C" function longint unsigned sd_model_position(input int stream);
 import "DPI-C" function int sd_model_chunk_length(input int stream);
 
+// ABORT records outstanding
+import "DPI-C" function int sd_model_abort_write(input int mask, input longint cycle);
+import "DPI-C" function int sd_model_abort_sent(input int stream, input longint cycle);
+import "DPI-C" function int sd_model_abort_full(input longint cycle);
+import "DPI-C" function int sd_model_abort_outstanding(input int stream, input longint cycle);
+import "DPI-C" function void sd_model_abort_clear();
+
 // direct window hashes
 import "DPI-C" function longint unsigned sd_model_rabin_window(
     input longint unsigned w0, input longint unsigned w1, input longint unsigned w2,

@@ -41,6 +41,7 @@ unsigned long long sd_model_rabin_row(int table, int bit);
 unsigned long long sd_home_bucket(unsigned long long d0);
 void sd_index_clear(void);
 void sd_model_count_add(int which, unsigned long long amount);
+void sd_abort_clear(void);
 
 #ifdef __cplusplus
 }

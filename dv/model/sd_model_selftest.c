@@ -827,6 +827,57 @@ static void test_index(void)
           "push into a full list accepted");
 }
 
+/* ABORT records outstanding, with the example of the specification */
+static void test_abort_book(void)
+{
+    long long cycle = 100;
+    int index;
+
+    sd_model_reset(0);
+    CHECK(sd_model_abort_full(cycle) == 0, "ABORT_FULL %04x after reset", sd_model_abort_full(cycle));
+
+    /* six writes to stream 0 with the record port stalled */
+    for (index = 0; index < 6; index++, cycle += 2)
+        CHECK(sd_model_abort_write(0x0001, cycle) == (index < 4), "write %d to stream 0", index);
+    CHECK(sd_model_abort_outstanding(0, cycle) == 4, "%d outstanding", sd_model_abort_outstanding(0, cycle));
+    CHECK(sd_model_abort_full(cycle) == 0x0001, "ABORT_FULL %04x", sd_model_abort_full(cycle));
+
+    /* every stream, then every stream but 0 */
+    CHECK(sd_model_abort_write(0xFFFF, cycle) == 0, "write of FFFF accepted");
+    CHECK(sd_model_abort_outstanding(1, cycle) == 0, "refused write counted on stream 1");
+    CHECK(sd_model_abort_write(0x0000, cycle + 2) == 1, "write of 0 refused");
+    CHECK(sd_model_abort_write(0xFFFE, cycle + 4) == 1, "write of FFFE refused");
+    for (index = 1; index < 3; index++)
+        CHECK(sd_model_abort_write(0xFFFE, cycle + 6 + 2 * index) == 1, "write %d of FFFE refused", index);
+    CHECK(sd_model_abort_write(0x0102, cycle + 12) == 1, "fourth write to streams 1 and 8 refused");
+    CHECK(sd_model_abort_full(cycle + 14) == 0x0103, "ABORT_FULL %04x", sd_model_abort_full(cycle + 14));
+    CHECK(sd_model_abort_write(0x0100, cycle + 14) == 0, "fifth write to stream 8 accepted");
+    CHECK(sd_model_abort_write(0x0004, cycle + 14) == 1, "fourth write to stream 2 refused");
+    cycle += 20;
+
+    /* a sent record counts up to the cycle after its last beat */
+    CHECK(sd_model_abort_sent(0, cycle) == 1, "record of stream 0 not taken");
+    CHECK(sd_model_abort_full(cycle) == 0x0107, "ABORT_FULL %04x at the last beat", sd_model_abort_full(cycle));
+    CHECK(sd_model_abort_full(cycle + 1) == 0x0107, "ABORT_FULL %04x a cycle later", sd_model_abort_full(cycle + 1));
+    CHECK(sd_model_abort_write(0x0001, cycle + 1) == 0, "write a cycle after the last beat accepted");
+    CHECK(sd_model_abort_full(cycle + 2) == 0x0106, "ABORT_FULL %04x two cycles later", sd_model_abort_full(cycle + 2));
+    CHECK(sd_model_abort_write(0x0001, cycle + 2) == 1, "write two cycles after the last beat refused");
+    CHECK(sd_model_abort_full(cycle + 3) == 0x0107, "ABORT_FULL %04x after refilling", sd_model_abort_full(cycle + 3));
+
+    /* records back to back on one stream */
+    for (index = 0; index < 4; index++)
+        CHECK(sd_model_abort_sent(0, cycle + 10 + 8 * index) == 1, "record %d of stream 0", index);
+    CHECK(sd_model_abort_outstanding(0, cycle + 35) == 1, "%d outstanding", sd_model_abort_outstanding(0, cycle + 35));
+    CHECK(sd_model_abort_outstanding(0, cycle + 36) == 0, "%d outstanding", sd_model_abort_outstanding(0, cycle + 36));
+    CHECK(sd_model_abort_sent(0, cycle + 50) == 0, "a fifth record of stream 0 taken");
+
+    /* reset clears every count */
+    sd_model_abort_clear();
+    CHECK(sd_model_abort_full(cycle + 70) == 0, "ABORT_FULL %04x after clear", sd_model_abort_full(cycle + 70));
+    CHECK(sd_model_abort_sent(5, cycle + 70) == 0, "record of stream 5 taken after clear");
+    CHECK(sd_model_abort_write(0xFFFF, cycle + 72) == 1, "write of FFFF refused after clear");
+}
+
 int main(int argc, char **argv)
 {
     if (argc > 1)
@@ -844,6 +895,7 @@ int main(int argc, char **argv)
     test_chunk_edges();
     test_bucket_index();
     test_index();
+    test_abort_book();
 
     if (failures) {
         printf("SD_TEST_RESULT: FAIL model_selftest %d checks failed\n", failures);
