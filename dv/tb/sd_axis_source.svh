@@ -73,6 +73,7 @@ class sd_axis_source;
   longint        beats_dropped_at_abort;
   longint        beats_kept_at_abort;
   longint        beats_dropped_at_release;
+  longint        abort_refusals;
   longint        last_accept_cycle;
   longint        release_cycle [SD_NUM_STREAMS];
   longint        accept_count  [SD_NUM_STREAMS];
@@ -243,11 +244,40 @@ class sd_axis_source;
     presenting = 0;
   endfunction
 
+  // An ABORT write is accepted or refused as the model predicts from the
+  // ABORT records outstanding, and a read of ABORT_FULL must return the
+  // model's value.
+  function bit abort_outcome(bit apb_access, bit setup_valid, bit write, bit [11:0] addr,
+                             bit [31:0] wdata, bit [3:0] strb, bit [31:0] rdata, bit slverr,
+                             longint cycle);
+    int full;
+    if (!apb_access || !setup_valid) return 0;
+    if (write && addr == SD_REG_ABORT && strb == 4'hF) begin
+      bit accept = sd_model_abort_write(int'(wdata[15:0]), cycle) != 0;
+      if (accept == slverr)
+        fail($sformatf("ABORT write of %04h in cycle %0d %s, the model %s it (ABORT_FULL %04h)",
+                       wdata[15:0], cycle, slverr ? "refused" : "accepted",
+                       accept ? "accepts" : "refuses", sd_model_abort_full(cycle)));
+      if (!accept) abort_refusals++;
+      return accept;
+    end
+    if (!write && addr == SD_REG_ABORT_FULL) begin
+      full = sd_model_abort_full(cycle);
+      if (slverr || rdata != 32'(full))
+        fail($sformatf("ABORT_FULL reads %08h%s in cycle %0d, the model has %04h", rdata,
+                       slverr ? " with PSLVERR" : "", cycle, full));
+    end
+    return 0;
+  endfunction
+
   // An ABORT or RELEASE write acts from the cycle after its access phase,
   // so a beat taken in the access phase is booked before the write.
   task run();
     bit beat_fire;
     bit apb_fire;
+    bit abort_fire;
+    bit apb_access;
+    bit setup_valid = 0;
     bit [11:0] apb_addr;
     bit [31:0] apb_data;
     longint beat_cycle;
@@ -255,11 +285,14 @@ class sd_axis_source;
     forever begin
       @(negedge vif.clk);
       beat_fire = vif.rst_n && vif.s_axis_tvalid && vif.s_axis_tready;
-      apb_fire = vif.rst_n && vif.psel && vif.penable && vif.pready && vif.pwrite &&
-                 !vif.pslverr && vif.pstrb == 4'hF;
+      apb_access = vif.rst_n && vif.psel && vif.penable && vif.pready;
+      apb_fire = apb_access && vif.pwrite && !vif.pslverr && vif.pstrb == 4'hF;
       apb_addr = vif.paddr;
       apb_data = vif.pwdata;
       beat_cycle = vif.cycle;
+      abort_fire = abort_outcome(apb_access, setup_valid, vif.pwrite, vif.paddr, vif.pwdata,
+                                 vif.pstrb, vif.prdata, vif.pslverr, beat_cycle);
+      if (vif.psel && !vif.penable) setup_valid = vif.rst_n;
       @(posedge vif.clk);
       #1;
 
@@ -267,6 +300,7 @@ class sd_axis_source;
         presenting = 0;
         enabled = 0;
         for (int s = 0; s < SD_NUM_STREAMS; s++) drop[s] = 0;
+        sd_model_abort_clear();
         drive_idle();
         continue;
       end
@@ -280,7 +314,7 @@ class sd_axis_source;
 
       // register writes that change what the port does
       if (apb_fire && apb_addr == SD_REG_CTRL) enabled = apb_data[SD_CTRL_ENABLE];
-      if (apb_fire && apb_addr == SD_REG_ABORT)
+      if (abort_fire)
         for (int s = 0; s < SD_NUM_STREAMS; s++)
           if (apb_data[s]) begin
             if (beat_fire && beat_stream == s && !drop[s]) beats_kept_at_abort++;

@@ -46,6 +46,8 @@ class sd_record_sink;
       if (problem != "") fail($sformatf("stream %0d record: %s", tid, problem));
       if (r.stream != tid)
         fail($sformatf("record of stream %0d sent with TID %0d", r.stream, tid));
+      if (r.kind == SD_KIND_ABORT && !sd_model_abort_sent(tid, cycle))
+        fail($sformatf("ABORT record of stream %0d in cycle %0d with no ABORT write outstanding", tid, cycle));
       sb.check(r);
     end
   endfunction
@@ -55,19 +57,21 @@ class sd_record_sink;
     bit [63:0] data;
     int tid;
     bit tlast;
+    longint cycle;
     forever begin
       @(negedge vif.clk);
       fire = vif.rst_n && vif.m_axis_tvalid && vif.m_axis_tready;
       data = vif.m_axis_tdata;
       tid = int'(vif.m_axis_tid);
       tlast = vif.m_axis_tlast;
+      cycle = vif.cycle;
       @(posedge vif.clk);
       #1;
       if (!vif.rst_n) begin
         reset_state();
         continue;
       end
-      if (fire) take(data, tid, tlast, vif.cycle);
+      if (fire) take(data, tid, tlast, cycle);
       if (stall_left > 0) stall_left--;
       else if (chance(stall_percent)) stall_left = $urandom_range(stall_max, 1);
       vif.m_axis_tready = stall_left == 0 && chance(ready_percent);

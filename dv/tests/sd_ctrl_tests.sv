@@ -186,7 +186,7 @@ package sd_ctrl_tests_pkg;
       case (name)
         "regs", "counters", "irq", "reset_alone", "reset_first_cycle", "reset_ports",
             "abort_idle", "abort_twice", "abort_stalled", "abort_digest", "abort_two_instances",
-            "aborts16", "release_edge", "config_busy", "free_push_spill":
+            "aborts16", "abort_full", "release_edge", "config_busy", "free_push_spill":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -213,6 +213,7 @@ package sd_ctrl_tests_pkg;
         "abort_digest":        abort_digest();
         "abort_two_instances": abort_two_instances();
         "aborts16":            aborts16();
+        "abort_full":          abort_full();
         "release_edge":        release_edge();
         "config_busy":         config_busy();
         "free_push_spill":     free_push_spill();
@@ -264,6 +265,7 @@ package sd_ctrl_tests_pkg;
       add_reg(SD_REG_FREE_PUSH_LO, "FREE_PUSH_LO", ACCESS_WO, 0, 0);
       add_reg(SD_REG_FREE_PUSH_HI, "FREE_PUSH_HI", ACCESS_WO, 0, 0);
       add_reg(SD_REG_FREE_LEVEL, "FREE_LEVEL", ACCESS_RO, 0, 0);
+      add_reg(SD_REG_ABORT_FULL, "ABORT_FULL", ACCESS_RO, 0, 0);
       add_reg(SD_REG_GEAR_INDEX, "GEAR_INDEX", ACCESS_RW, 1, 0, 1);
       add_reg(SD_REG_GEAR_DATA_LO, "GEAR_DATA_LO", ACCESS_WO, 1, 0, 1);
       add_reg(SD_REG_GEAR_DATA_HI, "GEAR_DATA_HI", ACCESS_WO, 1, 0, 1);
@@ -1983,6 +1985,170 @@ package sd_ctrl_tests_pkg;
       end
       note($sformatf("%0d ABORT records, %0d with an offset, %0d squashing two or more instances",
                      env.sb.abort_records, env.sb.nonzero_abort_offsets, env.sb.multi_instance_aborts));
+      env.finish();
+    endtask
+
+    // ABORT writes with the record port stalled, after traffic on every
+    // stream has filled the chunk table. Six writes to one stream, then masks
+    // over all sixteen until every stream holds four ABORT records. ABORT_FULL
+    // is read before each write and decides whether PSLVERR is due, and the
+    // port monitor checks both against the model. The second round writes
+    // the six back to back. Then the records go out and are checked.
+    task abort_checked(bit [15:0] mask, ref bit [15:0] dropped, output bit refused);
+      bit [31:0] full;
+      bit slverr;
+      env.apb.read_ok(SD_REG_ABORT_FULL, full);
+      env.apb.write(SD_REG_ABORT, 32'(mask), slverr);
+      if (slverr != ((full[15:0] & mask) != 0))
+        fail($sformatf("ABORT write of %04h with ABORT_FULL %04h %s", mask, full[15:0],
+                       slverr ? "refused" : "accepted"));
+      refused = slverr;
+      if (!refused) begin
+        for (int t = 0; t < SD_NUM_STREAMS; t++)
+          if (mask[t]) begin
+            env.source.hold[t] = 1;
+            env.source.flush(t);
+          end
+        dropped |= mask;
+      end
+      check_drop(dropped, $sformatf("after ABORT write of %04h", mask));
+    endtask
+
+    task abort_full();
+      sd_cfg c = new();
+      int refusals = 0;
+
+      top.small_chunks(c);
+      c.randomize_index();
+      top.busy_memory();
+      env.sb.keep_log = 1;
+      env.source.idle_percent = 0;
+      env.source.max_burst = 8;
+      top.bring_up(c);
+
+      for (int round = 0; round < 2; round++) begin
+        int s = $urandom_range(15, 0);
+        int first[SD_NUM_STREAMS];
+        int accepted[SD_NUM_STREAMS];
+        bit [15:0] dropped = 0;
+        bit [15:0] full = 0;
+        bit [31:0] value;
+        int waiting = 0;
+        int opened = 0;
+        int taken = 0;
+        bit refused;
+        longint start = vif.cycle;
+
+        // fill the block behind a stalled record port
+        env.sink.ready_percent = 0;
+        for (int t = 0; t < SD_NUM_STREAMS; t++) begin
+          first[t] = records_of(t);
+          accepted[t] = 0;
+          send_random(t, $urandom_range(60000, 20000), sd_seg_policy::random_policy());
+          send_random(t, $urandom_range(20000, 1), sd_seg_policy::random_policy(), chance(50));
+        end
+        while (vif.cycle - env.source.last_accept_cycle < 2000 || vif.cycle - start < 4000) begin
+          @(posedge vif.clk);
+          if (vif.cycle - start > 300000) fail("the input port never blocked behind the stalled record port");
+        end
+        // Records waiting, plus the open chunks, which hold a tag each, are
+        // at least the chunk tags when the chunk table is full.
+        for (int t = 0; t < SD_NUM_STREAMS; t++) begin
+          waiting += env.sb.expected[t].size();
+          if (sd_model_chunk_length(t) > 0) opened++;
+        end
+        note($sformatf("round %0d: input blocked at cycle %0d, %0d records and %0d open chunks wait for the record port",
+                       round, env.source.last_accept_cycle, waiting, opened));
+        if (waiting + opened < SD_NUM_TAGS)
+          fail($sformatf("only %0d records and %0d open chunks wait, fewer than the %0d chunk tags", waiting,
+                         opened, SD_NUM_TAGS));
+
+        // six writes to one stream
+        if (round == 0) begin
+          for (int k = 0; k < 6; k++) begin
+            abort_checked(16'(1) << s, dropped, refused);
+            if (refused != (k >= SD_ABORT_DEPTH))
+              fail($sformatf("write %0d of six to stream %0d %s", k, s, refused ? "refused" : "accepted"));
+            if (!refused) accepted[s]++;
+          end
+        end else begin
+          bit [11:0] addresses[$];
+          bit [31:0] values[$];
+          bit errors[$];
+          for (int k = 0; k < 6; k++) begin
+            addresses.push_back(SD_REG_ABORT);
+            values.push_back(32'(16'(1) << s));
+          end
+          env.source.hold[s] = 1;
+          env.apb.write_burst(addresses, values, errors);
+          env.source.flush(s);
+          foreach (errors[k]) begin
+            if (errors[k] != (k >= SD_ABORT_DEPTH))
+              fail($sformatf("write %0d of six back to back to stream %0d %s", k, s,
+                             errors[k] ? "refused" : "accepted"));
+            if (!errors[k]) accepted[s]++;
+          end
+          dropped[s] = 1'b1;
+          check_drop(dropped, "after six ABORT writes back to back");
+        end
+        env.apb.read_ok(SD_REG_ABORT_FULL, value);
+        if (value != 32'(16'(1) << s)) fail($sformatf("ABORT_FULL reads %08h after six writes to stream %0d", value, s));
+
+        // every stream, until all sixteen are full
+        abort_checked(16'hFFFF, dropped, refused);
+        if (!refused) fail("ABORT write of FFFF accepted with a stream full");
+        full = 16'(1) << s;
+        for (int k = 0; k < 80 && full != 16'hFFFF; k++) begin
+          bit [15:0] mask = ~full & 16'($urandom);
+          if (k % 3 == 0) mask = ~full;
+          if (chance(25)) mask[$urandom % SD_NUM_STREAMS] = 1'b1;
+          abort_checked(mask, dropped, refused);
+          if (refused) refusals++;
+          else
+            for (int t = 0; t < SD_NUM_STREAMS; t++)
+              if (mask[t]) begin
+                accepted[t]++;
+                if (accepted[t] == SD_ABORT_DEPTH) full[t] = 1'b1;
+              end
+        end
+        env.apb.read_ok(SD_REG_ABORT_FULL, value);
+        if (value != 32'h0000_FFFF || full != 16'hFFFF)
+          fail($sformatf("ABORT_FULL reads %08h, the test counted %04h full", value, full));
+        abort_checked(16'(1) << $urandom_range(15, 0), dropped, refused);
+        if (!refused) fail("ABORT write accepted with every stream full");
+        refusals += 2;
+
+        // let the records out, then release every stream
+        env.sink.ready_percent = 100;
+        for (int t = 0; t < SD_NUM_STREAMS; t++) env.wait_stream_drained(t);
+        cycles(10);
+        env.apb.read_ok(SD_REG_ABORT_FULL, value);
+        if (value != 0) fail($sformatf("ABORT_FULL reads %08h with every record sent", value));
+        env.apb.write_ok(SD_REG_RELEASE, 32'hFFFF);
+        dropped = 0;
+        check_drop(dropped, "after RELEASE");
+        for (int t = 0; t < SD_NUM_STREAMS; t++) begin
+          int markers = 0;
+          int chunks = chunks_from(t, first[t]);
+          for (int i = first[t]; i < records_of(t); i++)
+            if (env.sb.received[t][i].kind == SD_KIND_ABORT) markers++;
+            else if (markers > 0) fail($sformatf("stream %0d: %s after an ABORT record", t,
+                                                 env.sb.received[t][i].describe()));
+          if (markers != accepted[t])
+            fail($sformatf("stream %0d: %0d ABORT records for %0d accepted writes", t, markers, accepted[t]));
+          taken += chunks;
+          env.source.hold[t] = 0;
+        end
+        note($sformatf("round %0d: stream %0d aborted six times, %0d chunk records and %0d ABORT records sent",
+                       round, s, taken, 16 * SD_ABORT_DEPTH));
+      end
+      note($sformatf("%0d ABORT writes refused by the test's count, %0d seen by the port monitor", refusals + 4,
+                     env.source.abort_refusals));
+      if (env.source.abort_refusals != refusals + 4)
+        fail("the port monitor saw another number of refused ABORT writes");
+
+      // every stream used again
+      for (int t = 0; t < SD_NUM_STREAMS; t++) send_random(t, $urandom_range(20000, 1), sd_seg_policy::random_policy());
       env.finish();
     endtask
 

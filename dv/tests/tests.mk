@@ -8,7 +8,7 @@ TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh 
 TOP_TESTS := single_random segmentation cut_edges max_match final_lengths second_pass \
 	multi_stream collide index_errors index_chain free_empty reset_mid aborts abort_edge
 CTRL_TESTS := regs counters irq reset_alone reset_first_cycle reset_ports abort_idle abort_twice \
-	abort_stalled abort_digest abort_two_instances aborts16 release_edge config_busy free_push_spill
+	abort_stalled abort_digest abort_two_instances aborts16 abort_full release_edge config_busy free_push_spill
 TOP_TESTS += $(CTRL_TESTS)
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
