@@ -614,6 +614,8 @@ package sd_perf_tests_pkg;
       int chunks = 0;
       int worst = 0;
       int over = 0;
+      int worst_final = 0;
+      int worst_padding = 0;
       longint total = 0;
       int histogram[int];
       string spread = "";
@@ -684,6 +686,8 @@ package sd_perf_tests_pkg;
         histogram[bin] = histogram.exists(bin) ? histogram[bin] + 1 : 1;
         total += item.latency;
         if (item.latency > 600) over++;
+        if (item.padding_block && item.latency > worst_padding) worst_padding = int'(item.latency);
+        if (!item.padding_block && item.latency > worst_final) worst_final = int'(item.latency);
         if (item.latency > worst) begin
           worst = int'(item.latency);
           worst_item = item;
@@ -691,6 +695,8 @@ package sd_perf_tests_pkg;
       end
       foreach (histogram[bin]) spread = {spread, $sformatf(" %0d:%0d", 100 * bin, histogram[bin])};
       note($sformatf("chunks by latency in cycles (from:count)%s", spread));
+      note($sformatf("worst %0d cycles with the last byte in the final block, %0d with it before a padding block",
+                     worst_final, worst_padding));
       note($sformatf("mean chunk %0.0f bytes, %0.3f bytes per cycle at the input, port stalled %0d cycles",
                      mean_chunk(), watch.busy_rate(), watch.stall_cycles));
       note($sformatf("worst: stream %0d chunk offset %0d length %0d", worst_item.stream,
