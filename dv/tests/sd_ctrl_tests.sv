@@ -2100,6 +2100,7 @@ package sd_ctrl_tests_pkg;
         for (int k = 0; k < 80 && full != 16'hFFFF; k++) begin
           bit [15:0] mask = ~full & 16'($urandom);
           if (k % 3 == 0) mask = ~full;
+          if (k % 4 == 1) mask = ~full | (16'(1) << s);
           if (chance(25)) mask[$urandom % SD_NUM_STREAMS] = 1'b1;
           abort_checked(mask, dropped, refused);
           if (refused) refusals++;
