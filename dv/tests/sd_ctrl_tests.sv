@@ -1988,12 +1988,7 @@ package sd_ctrl_tests_pkg;
       env.finish();
     endtask
 
-    // ABORT writes with the record port stalled, after traffic on every
-    // stream has filled the chunk table. Six writes to one stream, then masks
-    // over all sixteen until every stream holds four ABORT records. ABORT_FULL
-    // is read before each write and decides whether PSLVERR is due, and the
-    // port monitor checks both against the model. The second round writes
-    // the six back to back. Then the records go out and are checked.
+    // ABORT write after a read of ABORT_FULL, which decides the PSLVERR due
     task abort_checked(bit [15:0] mask, ref bit [15:0] dropped, output bit refused);
       bit [31:0] full;
       bit slverr;
@@ -2014,6 +2009,12 @@ package sd_ctrl_tests_pkg;
       check_drop(dropped, $sformatf("after ABORT write of %04h", mask));
     endtask
 
+    // ABORT writes with the record port stalled, after traffic on every
+    // stream has filled the chunk table. Six writes to one stream, then masks
+    // over all sixteen until every stream holds four ABORT records. ABORT_FULL
+    // is read before each write and decides whether PSLVERR is due, and the
+    // port monitor checks both against the model. The second round writes
+    // the six back to back. Then the records go out and are checked.
     task abort_full();
       sd_cfg c = new();
       int refusals = 0;

@@ -605,7 +605,8 @@ package sd_perf_tests_pkg;
     // in a full home bucket and 200 cycles of memory. The latency of every
     // chunk counts, from the start of the block with its last byte to its
     // record, so this is the same figure as latency but with the rings,
-    // slots and index all busy.
+    // slots and index all busy. The probe below takes the block starts from
+    // the SHA-256 bank, as for latency.
     task latency_load();
       sd_cfg c = new();
       int bytes = scaled(128 * 1024);
