@@ -112,7 +112,8 @@ case, and says so where none does yet.
        padding needed its own block. Latency is measured from the start of the
        block that holds the last byte.
      - staging unit bench test tail_hold (rule checked on every block by the
-       bench and the dispatch checker); top-level test latency on both builds
+       bench and the dispatch checker); top-level tests latency (one stream) and
+       latency_load (sixteen streams at full input rate) on both builds
    * - R12
      - Gear stage: table access, a 64-bit add, the masked zero test and the cut
        select leave about 140 ps for the RAM.
@@ -189,5 +190,6 @@ case, and says so where none does yet.
        selects a stream with four is refused with PSLVERR and has no effect,
        and ABORT_FULL shows the full streams.
      - register unit bench test abort_full (refusals, whole-mask refusal, a
-       record leaving in the access phase); the top-level test with the sink
-       stalled is not written yet
+       record leaving in the access phase); top-level test abort_full (sink
+       stalled, six writes to one stream, masks over all sixteen, every record
+       checked after release)
