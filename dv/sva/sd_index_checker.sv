@@ -1,6 +1,7 @@
 // Bound assertions for the index engine
 module sd_index_checker #(
-    parameter int PROBES = 16,
+    parameter int PROBES = 24,
+    parameter int PROBE_W = 5,
     parameter int WBS = 16,
     parameter int ENTRIES = PROBES + WBS
 ) (
@@ -46,10 +47,13 @@ module sd_index_checker #(
     input logic [    ENTRIES-1:0] entry_live,
     input logic [    ENTRIES-1:0] entry_retire,
     input logic [    ENTRIES-1:0] entry_follower,
-    input logic [  ENTRIES*4-1:0] entry_follower_probe,
+    input logic [ENTRIES*PROBE_W-1:0] entry_follower_probe,
     input logic [ENTRIES*256-1:0] entry_digest,
     input logic [     PROBES-1:0] probe_free,
     input logic [     PROBES-1:0] probe_read_request,
+    input logic [     PROBES-1:0] read_issue,
+    input logic                   beat,
+    input logic [    PROBE_W-1:0] beat_probe,
     input logic [        WBS-1:0] wb_free,
     input logic                   valid_a,
     input logic                   valid_b,
@@ -60,7 +64,7 @@ module sd_index_checker #(
     input logic                   handoff,
     input logic                   pop,
     input logic                   free_head_valid,
-    input logic [            4:0] credit
+    input logic [    PROBE_W-1:0] credit
 );
 
   // An asynchronous reset that is low from time zero has no edge in
@@ -100,15 +104,26 @@ module sd_index_checker #(
                                   !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
                                   !idx_dig_ready && !idx_res_valid);
 
-  // read IDs: one burst per probe entry, 8 beats each
-  logic [15:0] read_open;
-  logic [ 2:0] read_beats[16];
+  // read IDs: one burst per ID at a time, 8 beats each, owned by the probe
+  // that issued it
+  logic [        15:0] read_open;
+  logic [         2:0] read_beats     [16];
+  logic [ PROBE_W-1:0] read_owner     [16];
+  logic [ PROBE_W-1:0] ar_owner;
+  logic [  PROBES-1:0] owner_busy;
+  logic                owner_twice;
+  logic [         1:0] beat_pending;
+  logic [ PROBE_W-1:0] beat_owner     [2];
+  logic [        15:0] ids_taken;
+  logic                id_returns;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_open <= '0;
+      read_open    <= '0;
+      beat_pending <= '0;
       for (int i = 0; i < 16; i++) read_beats[i] <= '0;
     end else begin
+      beat_pending <= {beat_pending[0], m_axi_rvalid && m_axi_rready};
       if (m_axi_rvalid && m_axi_rready) begin
         read_beats[m_axi_rid] <= m_axi_rlast ? 3'd0 : read_beats[m_axi_rid] + 3'd1;
         if (m_axi_rlast) read_open[m_axi_rid] <= 1'b0;
@@ -116,6 +131,48 @@ module sd_index_checker #(
       if (m_axi_arvalid && m_axi_arready) read_open[m_axi_arid] <= 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PROBES; p++) if (read_issue[p]) ar_owner <= PROBE_W'(p);
+    if (m_axi_arvalid && m_axi_arready) read_owner[m_axi_arid] <= ar_owner;
+    beat_owner[0] <= read_owner[m_axi_rid];
+    beat_owner[1] <= beat_owner[0];
+  end
+
+  always_comb begin
+    owner_busy  = '0;
+    owner_twice = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      if (read_open[i]) begin
+        if (owner_busy[read_owner[i]]) owner_twice = 1'b1;
+        owner_busy[read_owner[i]] = 1'b1;
+      end
+    end
+    if (m_axi_arvalid) begin
+      if (owner_busy[ar_owner]) owner_twice = 1'b1;
+      owner_busy[ar_owner] = 1'b1;
+    end
+    ids_taken  = read_open | (m_axi_arvalid ? 16'd1 << m_axi_arid : 16'd0);
+    id_returns = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  end
+
+  a_read_owner_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !owner_twice);
+  a_read_owner_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (owner_busy & probe_free) == '0);
+  a_read_beat_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                      beat |-> beat_pending[1] && beat_probe == beat_owner[1]);
+  a_read_issue_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_issue));
+
+  // The read channel never waits for a probe that is ready to read: with an
+  // ID free, or one returned by this cycle's RLAST, the next AR goes out in
+  // the next cycle.
+  a_read_no_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                   |probe_read_request && (!m_axi_arvalid || m_axi_arready) &&
+                                   (ids_taken != 16'hFFFF || id_returns) |-> read_issue != '0);
 
   a_read_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -232,7 +289,7 @@ module sd_index_checker #(
     for (int e = 0; e < ENTRIES; e++) begin
       if (entry_live[e] && entry_follower[e]) begin
         int f;
-        f = int'(entry_follower_probe[e*4+:4]);
+        f = int'(entry_follower_probe[e*PROBE_W+:PROBE_W]);
         if (followed[f] || !entry_live[f] || ((key_of(e) ^ key_of(f)) & key_mask) != 0)
           follower_bad = 1'b1;
         followed[f] = 1'b1;
@@ -308,8 +365,9 @@ module sd_index_checker #(
 endmodule
 
 bind sd_index sd_index_checker #(
-    .PROBES(PROBES),
-    .WBS   (WBS)
+    .PROBES (PROBES),
+    .PROBE_W(PROBE_W),
+    .WBS    (WBS)
 ) u_sd_index_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -356,6 +414,9 @@ bind sd_index sd_index_checker #(
     .entry_digest        ({wb_digest, probe_digest}),
     .probe_free          (probe_free),
     .probe_read_request  (probe_read_request),
+    .read_issue          (read_issue),
+    .beat                (beat),
+    .beat_probe          (beat_probe),
     .wb_free             (wb_free),
     .valid_a             (u_match.valid_a_q),
     .valid_b             (valid_b),

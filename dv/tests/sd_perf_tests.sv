@@ -683,13 +683,14 @@ package sd_perf_tests_pkg;
                      env.counters[SD_CNT_BUCKET_READS], env.counters[SD_CNT_CHAIN_READS],
                      env.counters[SD_CNT_SPILLS], env.counters[SD_CNT_NEW],
                      env.counters[SD_CNT_DUPLICATE], env.counters[SD_CNT_MERGED]));
-      note($sformatf("FIGURE inflight %0.3f bucket reads open on average over %0d cycles with digests waiting (target 16, pass 15.0)",
-                     mean, watch.backlog_cycles));
+      note($sformatf("FIGURE inflight %0.1f (%0.3f) bucket reads open on average over %0d cycles with digests waiting (target 16)",
+                     mean, mean, watch.backlog_cycles));
       if (env.counters[SD_CNT_CHAIN_READS] * 2 < env.counters[SD_CNT_BUCKET_READS])
         fail("fewer than half of the bucket reads followed a chain");
       if (watch.backlog_cycles < 10000)
         fail($sformatf("only %0d cycles with digests waiting at the index", watch.backlog_cycles));
-      if (mean < 15.0) fail($sformatf("%0.3f bucket reads open while digests wait, target 16", mean));
+      if ($sformatf("%0.1f", mean) != "16.0")
+        fail($sformatf("%0.3f bucket reads open while digests wait, target 16", mean));
       env.end_test();
     endtask
 

@@ -78,11 +78,12 @@ module sd_index (
   `include "sd_params.vh"
 
   localparam integer PROBES = SD_PROBE_ENTRIES;
+  localparam integer PROBE_W = SD_PROBE_W;
   localparam integer WBS = SD_WB_ENTRIES;
   localparam integer ENTRIES = PROBES + WBS;
   localparam integer ID_W = SD_AXI_ID_W;
   localparam integer BUCKET_W = SD_AXI_ADDR_W - 7;
-  localparam [4:0] CREDITS = PROBES[4:0];
+  localparam [PROBE_W-1:0] CREDITS = PROBES[PROBE_W-1:0];
   localparam [PROBES-1:0] PROBE_ONE = {{(PROBES - 1) {1'b0}}, 1'b1};
   localparam [WBS-1:0] WB_ONE = {{(WBS - 1) {1'b0}}, 1'b1};
 
@@ -108,7 +109,7 @@ module sd_index (
   wire [       PROBES*6-1:0] probe_head;
   wire [       PROBES*6-1:0] probe_tail;
   wire [         PROBES-1:0] probe_follower;
-  wire [       PROBES*4-1:0] probe_follower_probe;
+  wire [ PROBES*PROBE_W-1:0] probe_follower_probe;
 
   // write-back entry state
   wire [            WBS-1:0] wb_free;
@@ -129,13 +130,13 @@ module sd_index (
   wire [          WBS*6-1:0] wb_head;
   wire [          WBS*6-1:0] wb_tail;
   wire [            WBS-1:0] wb_follower;
-  wire [          WBS*4-1:0] wb_follower_probe;
+  wire [    WBS*PROBE_W-1:0] wb_follower_probe;
 
   // whole table, probes first
   wire [        ENTRIES-1:0] entry_live;
   wire [        ENTRIES-1:0] entry_retire;
   wire [        ENTRIES-1:0] entry_follower;
-  wire [      ENTRIES*4-1:0] entry_follower_probe;
+  wire [ENTRIES*PROBE_W-1:0] entry_follower_probe;
   wire [      ENTRIES*6-1:0] entry_tail;
   wire [        ENTRIES-1:0] entry_waiters;
 
@@ -147,9 +148,9 @@ module sd_index (
   assign entry_waiters        = {wb_waiters, probe_waiters};
 
   // digest intake
-  reg  [4:0] credit_q;
-  reg        ready_q;
-  wire       accept;
+  reg  [PROBE_W-1:0] credit_q;
+  reg                ready_q;
+  wire               accept;
 
   assign accept        = sha_dig_valid && ready_q;
   assign idx_dig_ready = ready_q;
@@ -191,9 +192,9 @@ module sd_index (
   // digest ahead, and the write-back entry loaded in that cycle takes the
   // compare of the probe it came from, which stage A still saw.
   reg               alloc_last_q;
-  reg [        3:0] alloc_last_probe_q;
+  reg [PROBE_W-1:0] alloc_last_probe_q;
   reg               handoff_last_q;
-  reg [        3:0] handoff_last_probe_q;
+  reg [PROBE_W-1:0] handoff_last_probe_q;
   reg [   ID_W-1:0] handoff_last_wb_q;
   reg [ENTRIES-1:0] equal_b;
   reg [ENTRIES-1:0] same_b;
@@ -202,7 +203,7 @@ module sd_index (
     equal_b = equal_raw_b;
     same_b  = same_raw_b;
     for (p = 0; p < PROBES; p = p + 1) begin
-      if (alloc_last_q && alloc_last_probe_q == p[3:0]) begin
+      if (alloc_last_q && alloc_last_probe_q == p[PROBE_W-1:0]) begin
         equal_b[p] = ahead_equal_b;
         same_b[p]  = ahead_same_b;
       end
@@ -223,7 +224,7 @@ module sd_index (
   wire               alloc;
   wire               alloc_wait;
   wire [ PROBES-1:0] alloc_probe;
-  reg  [        3:0] alloc_index;
+  reg  [PROBE_W-1:0] alloc_index;
   reg  [        5:0] merge_tail;
   reg                merge_waiters;
 
@@ -236,10 +237,10 @@ module sd_index (
   assign alloc_probe  = {PROBES{alloc}} & probe_free & (~probe_free + PROBE_ONE);
 
   always @(*) begin
-    alloc_index = 4'd0;
+    alloc_index = {PROBE_W{1'b0}};
     for (p = 0; p < PROBES; p = p + 1) begin
       if (probe_free[p] && !(|(probe_free & ((PROBE_ONE << p) - PROBE_ONE)))) begin
-        alloc_index = p[3:0];
+        alloc_index = p[PROBE_W-1:0];
       end
     end
   end
@@ -262,7 +263,7 @@ module sd_index (
     release_probe = {PROBES{1'b0}};
     for (p = 0; p < ENTRIES; p = p + 1) begin
       if (entry_retire[p] && entry_follower[p]) begin
-        release_probe = release_probe | (PROBE_ONE << entry_follower_probe[p*4+:4]);
+        release_probe = release_probe | (PROBE_ONE << entry_follower_probe[p*PROBE_W+:PROBE_W]);
       end
     end
   end
@@ -271,7 +272,7 @@ module sd_index (
   wire [  PROBES-1:0] handoff_grant;
   wire                handoff;
   wire [     WBS-1:0] handoff_wb;
-  reg  [         3:0] handoff_probe_index;
+  reg  [ PROBE_W-1:0] handoff_probe_index;
   reg  [    ID_W-1:0] handoff_wb_index;
   reg  [       255:0] handoff_digest;
   reg  [         5:0] handoff_tag;
@@ -282,7 +283,7 @@ module sd_index (
   reg  [         5:0] handoff_head;
   reg  [         5:0] handoff_tail;
   reg                 handoff_follower;
-  reg  [         3:0] handoff_follower_probe;
+  reg  [ PROBE_W-1:0] handoff_follower_probe;
   reg                 handoff_append;
   reg                 handoff_follow;
 
@@ -302,7 +303,7 @@ module sd_index (
   // The hand-off carries any merge or follower that lands on the probe in
   // the same cycle.
   always @(*) begin
-    handoff_probe_index    = 4'd0;
+    handoff_probe_index    = {PROBE_W{1'b0}};
     handoff_digest         = 256'd0;
     handoff_tag            = 6'd0;
     handoff_bucket         = {BUCKET_W{1'b0}};
@@ -312,12 +313,12 @@ module sd_index (
     handoff_head           = 6'd0;
     handoff_tail           = 6'd0;
     handoff_follower       = 1'b0;
-    handoff_follower_probe = 4'd0;
+    handoff_follower_probe = {PROBE_W{1'b0}};
     handoff_append         = 1'b0;
     handoff_follow         = 1'b0;
     for (p = 0; p < PROBES; p = p + 1) begin
       if (handoff_grant[p]) begin
-        handoff_probe_index    = handoff_probe_index | p[3:0];
+        handoff_probe_index    = handoff_probe_index | p[PROBE_W-1:0];
         handoff_digest         = handoff_digest | probe_digest[p*256+:256];
         handoff_tag            = handoff_tag | probe_tag[p*6+:6];
         handoff_bucket         = handoff_bucket | probe_bucket[p*BUCKET_W+:BUCKET_W];
@@ -327,7 +328,7 @@ module sd_index (
         handoff_head           = handoff_head | probe_head[p*6+:6];
         handoff_tail           = handoff_tail | probe_tail[p*6+:6];
         handoff_follower       = handoff_follower | probe_follower[p];
-        handoff_follower_probe = handoff_follower_probe | probe_follower_probe[p*4+:4];
+        handoff_follower_probe = handoff_follower_probe | probe_follower_probe[p*PROBE_W+:PROBE_W];
         handoff_append         = handoff_append | merge_into[p];
         handoff_follow         = handoff_follow | follow_after[p];
       end
@@ -404,19 +405,22 @@ module sd_index (
   assign idx_locator_next = locator_q;
 
   // read port
-  wire [PROBES-1:0] read_issue;
-  wire              beat;
-  wire [       3:0] beat_probe;
-  wire [       2:0] beat_index;
-  wire              beat_equal;
-  wire              beat_error;
-  wire              beat_next_zero;
-  wire [     127:0] beat_data;
-  wire              rd_busy;
-  wire              rd_evt_read;
-  wire              rd_evt_chain_read;
+  wire [ PROBES-1:0] read_issue;
+  wire               beat;
+  wire [PROBE_W-1:0] beat_probe;
+  wire [        2:0] beat_index;
+  wire               beat_equal;
+  wire               beat_error;
+  wire               beat_next_zero;
+  wire [      127:0] beat_data;
+  wire               rd_busy;
+  wire               rd_evt_read;
+  wire               rd_evt_chain_read;
 
-  sd_index_rd u_rd (
+  sd_index_rd #(
+      .PROBES (PROBES),
+      .PROBE_W(PROBE_W)
+  ) u_rd (
       .clk              (clk),
       .rst_n            (rst_n),
       .rd_request       (probe_read_request),
@@ -461,8 +465,9 @@ module sd_index (
   wire               post_evt_chain_error;
 
   sd_index_post #(
-      .PROBES(PROBES),
-      .WBS   (WBS)
+      .PROBES (PROBES),
+      .PROBE_W(PROBE_W),
+      .WBS    (WBS)
   ) u_post (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -532,7 +537,7 @@ module sd_index (
           .probe_head           (probe_head[i*6+:6]),
           .probe_tail           (probe_tail[i*6+:6]),
           .probe_follower       (probe_follower[i]),
-          .probe_follower_probe (probe_follower_probe[i*4+:4])
+          .probe_follower_probe (probe_follower_probe[i*PROBE_W+:PROBE_W])
       );
     end
   endgenerate
@@ -656,19 +661,20 @@ module sd_index (
           .wb_head               (wb_head[i*6+:6]),
           .wb_tail               (wb_tail[i*6+:6]),
           .wb_follower           (wb_follower[i]),
-          .wb_follower_probe     (wb_follower_probe[i*4+:4])
+          .wb_follower_probe     (wb_follower_probe[i*PROBE_W+:PROBE_W])
       );
     end
   endgenerate
 
   // Credits count probe entries not yet promised to a digest in the compare
   // pipeline, so a registered ready never admits a digest without a probe.
-  wire [4:0] credit_next;
-  wire       probe_posted;
+  wire [PROBE_W-1:0] credit_next;
+  wire               probe_posted;
 
   assign probe_posted = |post_grant[PROBES-1:0];
-  assign credit_next  = credit_q - {4'd0, accept} + {4'd0, merge} + {4'd0, handoff} +
-                        {4'd0, probe_posted};
+  assign credit_next  = credit_q - {{(PROBE_W - 1) {1'b0}}, accept} +
+                        {{(PROBE_W - 1) {1'b0}}, merge} + {{(PROBE_W - 1) {1'b0}}, handoff} +
+                        {{(PROBE_W - 1) {1'b0}}, probe_posted};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,7 +682,7 @@ module sd_index (
       ready_q  <= 1'b0;
     end else begin
       credit_q <= credit_next;
-      ready_q  <= credit_next != 5'd0;
+      ready_q  <= credit_next != {PROBE_W{1'b0}};
     end
   end
 

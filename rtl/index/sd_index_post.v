@@ -6,14 +6,15 @@
 // the per-tag link RAM, with NEW turned into DUPLICATE for waiters. The entry
 // is free again when it is taken, because the poster keeps what it needs.
 module sd_index_post #(
-    parameter integer PROBES = 16,
-    parameter integer WBS = 16
+    parameter integer PROBES  = 24,
+    parameter integer PROBE_W = 5,
+    parameter integer WBS     = 16
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
     // retirements
     input  wire                       post_probe_retire,
-    input  wire [                3:0] post_probe_index,
+    input  wire [        PROBE_W-1:0] post_probe_index,
     input  wire                       post_wb_retire,
     input  wire [                3:0] post_wb_index,
     // retired entries, probes first
@@ -79,7 +80,7 @@ module sd_index_post #(
 
   always @(posedge clk) begin
     if (post_probe_retire) begin
-      queue_q[queue_write_q[ENTRY_W-1:0]] <= {{(ENTRY_W - 4) {1'b0}}, post_probe_index};
+      queue_q[queue_write_q[ENTRY_W-1:0]] <= {{(ENTRY_W - PROBE_W) {1'b0}}, post_probe_index};
     end
     if (post_wb_retire) begin
       queue_q[post_probe_retire?queue_second : queue_write_q[ENTRY_W-1:0]] <=

@@ -19,7 +19,7 @@ module sd_index_probe (
     input  wire         probe_append,
     input  wire [  5:0] probe_append_tag,
     input  wire         probe_follow,
-    input  wire [  3:0] probe_follow_probe,
+    input  wire [  4:0] probe_follow_probe,
     input  wire         probe_release,
     // bucket reads
     input  wire         probe_issue,
@@ -50,7 +50,7 @@ module sd_index_probe (
     output wire [  5:0] probe_head,
     output wire [  5:0] probe_tail,
     output wire         probe_follower,
-    output wire [  3:0] probe_follower_probe
+    output wire [  4:0] probe_follower_probe
 );
 
   `include "sd_params.vh"
@@ -86,7 +86,7 @@ module sd_index_probe (
   reg  [                 5:0] head_q;
   reg  [                 5:0] tail_q;
   reg                         follower_q;
-  reg  [                 3:0] follower_probe_q;
+  reg  [                 4:0] follower_probe_q;
 
   // bucket decision on the control beat
   wire [                 1:0] count;

@@ -19,12 +19,12 @@ module sd_index_wb (
     input  wire [  5:0] wb_load_head,
     input  wire [  5:0] wb_load_tail,
     input  wire         wb_load_follower,
-    input  wire [  3:0] wb_load_follower_probe,
+    input  wire [  4:0] wb_load_follower_probe,
     // merge and bucket order
     input  wire         wb_append,
     input  wire [  5:0] wb_append_tag,
     input  wire         wb_follow,
-    input  wire [  3:0] wb_follow_probe,
+    input  wire [  4:0] wb_follow_probe,
     // free bucket
     input  wire         wb_pop,
     input  wire [ 40:0] wb_pop_bucket,
@@ -53,7 +53,7 @@ module sd_index_wb (
     output wire [  5:0] wb_head,
     output wire [  5:0] wb_tail,
     output wire         wb_follower,
-    output wire [  3:0] wb_follower_probe
+    output wire [  4:0] wb_follower_probe
 );
 
   `include "sd_params.vh"
@@ -82,7 +82,7 @@ module sd_index_wb (
   reg  [  5:0] head_q;
   reg  [  5:0] tail_q;
   reg          follower_q;
-  reg  [  3:0] follower_probe_q;
+  reg  [  4:0] follower_probe_q;
 
   wire         response;
   wire         last_response;

@@ -691,7 +691,9 @@ module tb_sd_index;
       evt_chain_error += int'(idx_evt_chain_error);
       if (sha_dig_valid && !idx_dig_ready) begin
         backlog_cycles++;
-        backlog_reads += longint'(reads_open);
+        // a read counts from its ARVALID through its RLAST
+        backlog_reads += longint'(reads_open) + longint'(m_axi_arvalid && !m_axi_arready) +
+            longint'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
         backlog_probes += longint'(PROBES - $countones(dut.probe_free));
       end
       if (WBS - $countones(dut.wb_free) > wb_peak) wb_peak = WBS - $countones(dut.wb_free);
@@ -1313,11 +1315,11 @@ module tb_sd_index;
     mean = real'(backlog_reads) / real'(backlog_cycles);
     busy = real'(backlog_probes) / real'(backlog_cycles);
     $display(
-        "index: %0d backlog cycles, mean probe entries busy %0.2f, mean reads in flight %0.2f, write-back entries busy at most %0d",
-        backlog_cycles, busy, mean, wb_peak);
+        "index: %0d backlog cycles, mean probe entries busy %0.2f, mean reads in flight %0.1f (%0.3f), write-back entries busy at most %0d",
+        backlog_cycles, busy, mean, mean, wb_peak);
     if (backlog_cycles < 10000) fail("no backlog to measure");
-    if (busy < 15.9) fail($sformatf("mean probe entries busy %0.2f", busy));
-    if (mean < 15.0) fail($sformatf("mean reads in flight %0.2f", mean));
+    if (busy < real'(PROBES) - 0.1) fail($sformatf("mean probe entries busy %0.2f", busy));
+    if ($sformatf("%0.1f", mean) != "16.0") fail($sformatf("mean reads in flight %0.3f, target 16", mean));
     if (hit_pct == 0 && wb_peak != WBS) fail("write-back entries never all busy");
   endtask
 
