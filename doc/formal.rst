@@ -115,6 +115,14 @@ bounds. The slowest proof sets the wall time of the target.
      - smtbmc bitwuzla
      - k-induction, depth 3
      - pass
+   * - ``index_ids``
+     - ``sd_index_rd``
+     - no read is issued with an ID that is outstanding, every R beat reaches
+       the probe that issued its read, and no AR cycle is lost while a probe
+       is ready and an ID is free or returning
+     - smtbmc bitwuzla
+     - k-induction, depth 4
+     - pass
 
 .. list-table:: Run times
    :header-rows: 1
@@ -137,6 +145,8 @@ bounds. The slowest proof sets the wall time of the target.
      - 12
    * - ``grant_order``
      - 10
+   * - ``index_ids``
+     - 38
 
 The whole target took 47 seconds of wall time and 124 seconds of processor
 time. Run one proof alone with ``make formal-<proof>``, for example
@@ -248,6 +258,19 @@ tag. A free input marks one new chunk, and the chunk that leaves the queue in
 its turn must carry the marked tag. The induction places the marked chunk in
 the head register or in the FIFO at its distance from the read pointer.
 
+Read IDs
+--------
+
+``index_ids`` proves the read ID pool of ``sd_index_rd`` with 17 probes and
+the 16 IDs of the build, so the pool runs dry and a returned ID is handed
+straight to the next read. The wrapper plays the memory and the probes. It
+assumes that R beats come only for open IDs, eight to a burst, and that a
+probe asks for a read only while it has none open. It follows every ID at the
+port, with the probe that issued it, and the beats it has returned. The
+induction ties the free mask, the owner table and the beat counters of the
+read port to that record, and keeps one open read per probe. The ``index_ids``
+run time above was measured alone, with the machine at a load of about 20.
+
 Seeded faults
 -------------
 
@@ -291,14 +314,23 @@ induction is enough.
    * - ``grant_order``
      - a new chunk never goes straight into an empty head
      - undecided
+   * - ``index_ids``
+     - an issued ID is not taken out of the free mask
+     - fails at step 2
+   * - ``index_ids``
+     - a returning RLAST routed to the probe that takes its ID in that cycle
+     - undecided
+   * - ``index_ids``
+     - a returning ID not offered to the AR register
+     - undecided
 
 Left out
 --------
 
 The proofs leave out the following, which simulation covers:
 
-* the boundary loop, context table, staging rings, block builder, index engine
-  and register file
+* the boundary loop, context table, staging rings, block builder, register file
+  and the index engine apart from its read ID pool
 * whether dispatch returns each tag to the pool once, and the tag conservation
   across dispatch and the record unit
 * the round-robin arbiters of the index engine (``sd_index_rr``)

@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := tag_pool ingress_merge ingress_queue issue_fair record_fair sha_engine sha_bank \
-	grant_order
+	grant_order index_ids
 FORMAL_TIMEOUT ?= 600
 SBY ?= sby
 

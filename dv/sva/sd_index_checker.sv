@@ -165,6 +165,9 @@ module sd_index_checker #(
                                       beat |-> beat_pending[1] && beat_probe == beat_owner[1]);
   a_read_issue_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_issue));
+  // taken for granted by the read ID proof
+  a_read_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (owner_busy & probe_read_request) == '0);
 
   // The read channel never waits for a probe that is ready to read: with an
   // ID free, or one returned by this cycle's RLAST, the next AR goes out in

@@ -153,8 +153,12 @@ module sd_index_rd #(
 
   // The RLAST that returns an ID reads its old owner, because the owner
   // written by a load in the same cycle lands at the edge.
-  always @(posedge clk) begin
-    if (ar_load) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < IDS; k = k + 1) begin
+        id_owner_q[k] <= {PROBE_W{1'b0}};
+      end
+    end else if (ar_load) begin
       id_owner_q[id_pick] <= grant_probe;
     end
   end
