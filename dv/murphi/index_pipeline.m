@@ -2,6 +2,7 @@
 
 const
   PROBE_ENTRIES: 2;
+  READ_IDS: 1;
   WB_ENTRIES: 1;
   DIGESTS: 4;
   ARRIVALS: 4;
@@ -25,11 +26,14 @@ const
   BUCKETS: HOME_BUCKETS + SPARE_BUCKETS;
   NO_DIGEST: DIGESTS;
   JUNK: DIGESTS;
-  RESPONSES: 1 + 2 * PROBE_ENTRIES + 3 * WB_ENTRIES;
+  RESPONSES: 1 + 2 * READ_IDS + 3 * WB_ENTRIES;
+  NO_ISSUE: PROBE_ENTRIES;
 
 type
   entry_t: 0..ENTRIES - 1;
+  id_t: 0..READ_IDS - 1;
   pick_t: 0..ENTRIES;
+  issue_t: 0..PROBE_ENTRIES;
   digest_t: 0..DIGESTS - 1;
   arrive_t: 0..DIGESTS;
   stored_t: 0..DIGESTS;
@@ -46,8 +50,10 @@ type
   tag_set_t: array[tag_t] of boolean;
   entry_set_t: array[entry_t] of boolean;
 
-  -- P_ states are probe entries, W_ states write-back entries, FINAL and DRAIN both kinds
-  state_t: enum { FREE, P_WAIT, P_READ, P_HANDOFF, W_INSERT, W_POP, W_SPILL, W_LINK, FINAL, DRAIN };
+  -- P_ states are probe entries, W_ states write-back entries, FINAL and DRAIN both kinds.
+  -- P_ISSUE has its bucket and waits for the read port and a read ID.
+  state_t: enum { FREE, P_WAIT, P_ISSUE, P_READ, P_HANDOFF, W_INSERT, W_POP, W_SPILL, W_LINK, FINAL,
+                  DRAIN };
   entry_rec_t: record
     state: state_t;
     tag: tag_t;
@@ -55,6 +61,7 @@ type
     home: bucket_t;
     bucket: bucket_t;
     depth: depth_t;
+    home_read: boolean;
     spill: boolean;
     slot: slot_t;
     locator: locator_t;
@@ -80,6 +87,7 @@ type
   read_msg_t: record
     valid: boolean;
     bucket: bucket_t;
+    owner: entry_t;
   end;
   write_msg_t: record
     valid: boolean;
@@ -108,7 +116,7 @@ type
 var
   entry: table_t;
   compare: compare_reg_t;
-  ar: array[entry_t] of read_msg_t;
+  ar: array[id_t] of read_msg_t;
   aw: array[entry_t] of write_msg_t;
   mem: array[bucket_t] of bucket_mem_t;
   spare_state: array[bucket_t] of spare_state_t;
@@ -187,12 +195,24 @@ begin
   return n;
 end;
 
-function reads_of(b: bucket_t): 0..PROBE_ENTRIES;
-var n: 0..PROBE_ENTRIES;
+function reads_of(b: bucket_t): 0..READ_IDS;
+var n: 0..READ_IDS;
 begin
   n := 0;
-  for e: entry_t do
-    if is_probe(e) & ar[e].valid & ar[e].bucket = b then
+  for i: id_t do
+    if ar[i].valid & ar[i].bucket = b then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function reads_owned(e: entry_t): 0..READ_IDS;
+var n: 0..READ_IDS;
+begin
+  n := 0;
+  for i: id_t do
+    if ar[i].valid & ar[i].owner = e then
       n := n + 1;
     endif;
   endfor;
@@ -339,10 +359,20 @@ end;
 
 -- memory requests
 
-procedure issue_read(e: entry_t; b: bucket_t; home_read: boolean);
+-- The entry has its bucket and asks for the read port, which it gets in a later cycle.
+procedure request_read(e: entry_t; b: bucket_t; home_read: boolean);
 begin
+  entry[e].state := P_ISSUE;
+  entry[e].bucket := b;
+  entry[e].home_read := home_read;
+end;
+
+procedure issue_read(e: entry_t; i: id_t);
+var b: bucket_t;
+begin
+  b := entry[e].bucket;
   assert writes_to(b) = 0 "bucket read while a write to it is in flight";
-  if home_read then
+  if entry[e].home_read then
     for q: entry_t do
       if q != e & live_state(entry[q].state) & entry[q].home = b then
         assert entry[q].tag > entry[e].tag "home read overtakes an older entry";
@@ -350,11 +380,30 @@ begin
       endif;
     endfor;
   endif;
-  assert !ar[e].valid "second read on one ARID";
-  ar[e].valid := true;
-  ar[e].bucket := b;
+  assert !ar[i].valid "second read on one ARID";
+  ar[i].valid := true;
+  ar[i].bucket := b;
+  ar[i].owner := e;
   entry[e].state := P_READ;
-  entry[e].bucket := b;
+  undefine entry[e].home_read;
+end;
+
+-- The read port takes one entry that was ready at the start of the cycle, with the lowest
+-- free ID. A read response earlier in the cycle has already returned its ID.
+procedure read_port(issue: issue_t);
+var found: boolean;
+begin
+  if issue = NO_ISSUE then
+    return;
+  endif;
+  found := false;
+  for i: id_t do
+    if !found & !ar[i].valid then
+      found := true;
+      issue_read(issue, i);
+    endif;
+  endfor;
+  assert found "read issued without a free ID";
 end;
 
 procedure issue_write(e: entry_t; k: write_kind_t; b: bucket_t);
@@ -440,7 +489,7 @@ begin
       finish(e, CHAIN_ERROR, 0);
     else
       entry[e].depth := entry[e].depth + 1;
-      issue_read(e, mem[b].next, false);
+      request_read(e, mem[b].next, false);
     endif;
     return;
   endif;
@@ -554,23 +603,24 @@ begin
   if cur[pick].has_follower then
     f := cur[pick].follower;
     assert entry[f].state = P_WAIT "hand-off to an entry that is not waiting";
-    issue_read(f, entry[f].home, true);
+    request_read(f, entry[f].home, true);
   endif;
 end;
 
 procedure respond(r: response_t);
-var e: entry_t; kind: 0..4;
+var e: entry_t; i: id_t; kind: 0..4;
 begin
   if r = 0 then
     return;
   endif;
-  if r <= 2 * PROBE_ENTRIES then
-    e := (r - 1) % PROBE_ENTRIES;
-    kind := (r - 1) / PROBE_ENTRIES;
-    assert entry[e].state = P_READ & entry[e].bucket = ar[e].bucket "unexpected read response";
-    assert writes_to(ar[e].bucket) = 0 "read data overlaps a write";
-    undefine ar[e];
-    ar[e].valid := false;
+  if r <= 2 * READ_IDS then
+    i := (r - 1) % READ_IDS;
+    kind := (r - 1) / READ_IDS;
+    e := ar[i].owner;
+    assert entry[e].state = P_READ & entry[e].bucket = ar[i].bucket "unexpected read response";
+    assert writes_to(ar[i].bucket) = 0 "read data overlaps a write";
+    undefine ar[i];
+    ar[i].valid := false;
     if kind = 0 then
       lookup(e);
     else
@@ -578,8 +628,8 @@ begin
       finish(e, READ_ERROR, 0);
     endif;
   else
-    e := PROBE_ENTRIES + (r - 1 - 2 * PROBE_ENTRIES) % WB_ENTRIES;
-    kind := 2 + (r - 1 - 2 * PROBE_ENTRIES) / WB_ENTRIES;
+    e := PROBE_ENTRIES + (r - 1 - 2 * READ_IDS) % WB_ENTRIES;
+    kind := 2 + (r - 1 - 2 * READ_IDS) / WB_ENTRIES;
     assert entry[e].state = W_INSERT | entry[e].state = W_SPILL | entry[e].state = W_LINK
       "write response for an entry without a write";
     if kind != 3 then
@@ -730,11 +780,11 @@ begin
   if queued then
     entry[a].state := P_WAIT;
   else
-    issue_read(a, home_of(d), true);
+    request_read(a, home_of(d), true);
   endif;
 end;
 
-procedure clock(arrive: arrive_t; r: response_t; push: boolean; pick: pick_t);
+procedure clock(arrive: arrive_t; r: response_t; push: boolean; pick: pick_t; issue: issue_t);
 var
   cur: table_t;
   from_entry: pick_t;
@@ -764,6 +814,7 @@ begin
 
   poster(cur, pick);
   respond(r);
+  read_port(issue);
   hand_off(cur, from_entry, to_entry);
   free_list_step(cur, push);
 
@@ -845,18 +896,18 @@ begin
 end;
 
 function response_possible(r: response_t): boolean;
-var e: entry_t; kind: 0..4;
+var e: entry_t; i: id_t; kind: 0..4;
 begin
   if r = 0 then
     return true;
   endif;
-  if r <= 2 * PROBE_ENTRIES then
-    e := (r - 1) % PROBE_ENTRIES;
-    kind := (r - 1) / PROBE_ENTRIES;
-    return ar[e].valid & (kind = 0 | errors < ERROR_BUDGET);
+  if r <= 2 * READ_IDS then
+    i := (r - 1) % READ_IDS;
+    kind := (r - 1) / READ_IDS;
+    return ar[i].valid & (kind = 0 | errors < ERROR_BUDGET);
   endif;
-  e := PROBE_ENTRIES + (r - 1 - 2 * PROBE_ENTRIES) % WB_ENTRIES;
-  kind := 2 + (r - 1 - 2 * PROBE_ENTRIES) / WB_ENTRIES;
+  e := PROBE_ENTRIES + (r - 1 - 2 * READ_IDS) % WB_ENTRIES;
+  kind := 2 + (r - 1 - 2 * READ_IDS) / WB_ENTRIES;
   return aw[e].valid & (kind = 2 | errors < ERROR_BUDGET) & !(kind = 4 & aw[e].kind = SPILL_WRITE);
 end;
 
@@ -872,18 +923,34 @@ begin
   return p != NONE & entry[p].state = FINAL;
 end;
 
+-- The read port never idles while an entry is ready and an ID is free, counting the ID that a
+-- read response returns in the same cycle. Any ready entry may win.
+function issue_possible(issue: issue_t; r: response_t): boolean;
+var ready: boolean; id_free: boolean;
+begin
+  ready := exists e: entry_t do entry[e].state = P_ISSUE endexists;
+  id_free := (r >= 1 & r <= 2 * READ_IDS) | exists i: id_t do !ar[i].valid endexists;
+  if ready & id_free then
+    return issue != NO_ISSUE & entry[issue].state = P_ISSUE;
+  endif;
+  return issue = NO_ISSUE;
+end;
+
 ruleset arrive: arrive_t do
   ruleset r: response_t do
     ruleset push: boolean do
       ruleset pick: pick_t do
-        rule "clock"
-          (arrive = NO_DIGEST | can_accept())
-          & response_possible(r)
-          & (!push | exists b: bucket_t do spare_state[b] = S_HELD endexists)
-          & pick_possible(pick)
-        ==>
-        begin
-          clock(arrive, r, push, pick);
+        ruleset issue: issue_t do
+          rule "clock"
+            (arrive = NO_DIGEST | can_accept())
+            & response_possible(r)
+            & (!push | exists b: bucket_t do spare_state[b] = S_HELD endexists)
+            & pick_possible(pick)
+            & issue_possible(issue, r)
+          ==>
+          begin
+            clock(arrive, r, push, pick, issue);
+          end;
         end;
       end;
     end;
@@ -894,10 +961,12 @@ startstate "empty index"
 begin
   for e: entry_t do
     free_entry(e);
-    undefine ar[e];
-    ar[e].valid := false;
     undefine aw[e];
     aw[e].valid := false;
+  endfor;
+  for i: id_t do
+    undefine ar[i];
+    ar[i].valid := false;
   endfor;
   undefine compare;
   compare.valid := false;
@@ -948,9 +1017,16 @@ invariant "entry kinds match their states"
   forall e: entry_t do
     (is_probe(e) -> (entry[e].state != W_INSERT & entry[e].state != W_POP
                      & entry[e].state != W_SPILL & entry[e].state != W_LINK))
-    & (!is_probe(e) -> (entry[e].state != P_WAIT & entry[e].state != P_READ & entry[e].state != P_HANDOFF))
-    & (ar[e].valid -> entry[e].state = P_READ)
+    & (!is_probe(e) -> (entry[e].state != P_WAIT & entry[e].state != P_ISSUE & entry[e].state != P_READ
+                        & entry[e].state != P_HANDOFF))
+    & (entry[e].state = P_READ -> reads_owned(e) = 1)
+    & (entry[e].state != P_READ -> reads_owned(e) = 0)
     & (aw[e].valid -> (entry[e].state = W_INSERT | entry[e].state = W_SPILL | entry[e].state = W_LINK))
+  endforall;
+
+invariant "every outstanding read belongs to the reading entry of its bucket"
+  forall i: id_t do
+    ar[i].valid -> (entry[ar[i].owner].state = P_READ & entry[ar[i].owner].bucket = ar[i].bucket)
   endforall;
 
 -- Per bucket: one active entry, one tail, every waiting entry behind exactly one older live
@@ -1010,6 +1086,10 @@ liveness "every digest gets its result"
 
 cover "a probe queues behind its bucket"
   exists e: entry_t do entry[e].state = P_WAIT endexists;
+
+cover "a ready probe waits for a read ID"
+  (exists e: entry_t do entry[e].state = P_ISSUE endexists)
+  & forall i: id_t do ar[i].valid endforall;
 
 cover "a merged waiter drains"
   exists e: entry_t do entry[e].state = DRAIN endexists;

@@ -29,14 +29,14 @@ runs=(
   "message|index_message.m|pass"
   "message_cap2|index_message.m|pass|s/^  BUCKET_ENTRIES: 1;/  BUCKET_ENTRIES: 2;/|s/^  DIGESTS: 4;/  DIGESTS: 5;/|s/^  ARRIVALS: 5;/  ARRIVALS: 4;/|$no_chain_cover"
   "pipeline|index_pipeline.m|pass"
-  "pipeline_two|index_pipeline.m|pass|$stages2"
+  "pipeline_two|index_pipeline.m|pass|$stages2|$arrivals3"
   "pipeline_wb2|index_pipeline.m|pass|$wb2|$arrivals3|$no_handoff_cover"
   "pipeline_two_wb2|index_pipeline.m|pass|$stages2|$wb2|$arrivals3|$no_handoff_cover"
   "no_retire_mask|index_pipeline.m|hand-off chains are complete and acyclic|$(off RETIRE_MASK)"
   "no_handoff_redirect|index_pipeline.m|every tag in flight is in exactly one place|$(off HANDOFF_REDIRECT)"
-  "two_no_retire_mask|index_pipeline.m|every tag in flight is in exactly one place|$stages2|$(off STAGE2_RETIRE_MASK)"
+  "two_no_retire_mask|index_pipeline.m|hand-off chains are complete and acyclic|$stages2|$(off STAGE2_RETIRE_MASK)"
   "two_no_handoff_forward|index_pipeline.m|every tag in flight is in exactly one place|$stages2|$(off STAGE2_HANDOFF_FORWARD)"
-  "two_no_alloc_forward|index_pipeline.m|home read overtakes an older entry|$stages2|$(off STAGE2_ALLOC_FORWARD)"
+  "two_no_alloc_forward|index_pipeline.m|a digest is primary of at most one live entry|$stages2|$(off STAGE2_ALLOC_FORWARD)"
 )
 
 # Counterexample runs use one thread, so the search order and the first error are repeatable.
