@@ -89,7 +89,7 @@ package sd_perf_tests_pkg;
                          bit dig_valid, bit dig_ready, bit [SD_TAG_W-1:0] dig_tag,
                          bit [SD_DIGEST_W-1:0] dig_data, bit ar_fire, bit r_done, bit in_fire,
                          bit in_stall, bit [3:0] in_tid, bit [7:0] in_keep, bit in_last,
-                         bit out_fire, bit [63:0] out_data, bit out_last);
+                         bit out_fire, bit [63:0] out_data, bit out_last, bit read_waiting);
       // A start takes the buffer as it was before this cycle, so starts are
       // handled ahead of a write to the same slot in the same cycle.
       for (int slot = 0; slot < SD_NUM_SLOTS; slot++)
@@ -119,9 +119,11 @@ package sd_perf_tests_pkg;
         hashed[hex256(dig_data)].push_back(timing);
       end
 
-      // bursts count from the AR handshake through the last R beat
+      // Bursts count from the AR handshake through the last R beat, which is
+      // from ARVALID while ARREADY stays high. A digest waits for its read at
+      // the index port, or in a probe that is ready to read and not issued.
       if (ar_fire) reads_open++;
-      if (dig_valid && !dig_ready) begin
+      if (dig_valid && !dig_ready || read_waiting) begin
         backlog_cycles++;
         backlog_reads += reads_open;
         backlog_histogram[reads_open > SD_PROBE_ENTRIES ? SD_PROBE_ENTRIES : reads_open]++;
@@ -683,7 +685,7 @@ package sd_perf_tests_pkg;
                      env.counters[SD_CNT_BUCKET_READS], env.counters[SD_CNT_CHAIN_READS],
                      env.counters[SD_CNT_SPILLS], env.counters[SD_CNT_NEW],
                      env.counters[SD_CNT_DUPLICATE], env.counters[SD_CNT_MERGED]));
-      note($sformatf("FIGURE inflight %0.1f (%0.3f) bucket reads open on average over %0d cycles with digests waiting (target 16)",
+      note($sformatf("FIGURE inflight %0.1f (%0.3f) bucket reads open on average over %0d cycles with digests waiting for a read (target 16)",
                      mean, mean, watch.backlog_cycles));
       if (env.counters[SD_CNT_CHAIN_READS] * 2 < env.counters[SD_CNT_BUCKET_READS])
         fail("fewer than half of the bucket reads followed a chain");
@@ -894,7 +896,8 @@ module sd_perf_probe;
             sd_tb_top.tb.s_axis_tvalid && !sd_tb_top.tb.s_axis_tready, sd_tb_top.tb.s_axis_tid,
             sd_tb_top.tb.s_axis_tkeep, sd_tb_top.tb.s_axis_tlast,
             sd_tb_top.tb.m_axis_tvalid && sd_tb_top.tb.m_axis_tready, sd_tb_top.tb.m_axis_tdata,
-            sd_tb_top.tb.m_axis_tlast);
+            sd_tb_top.tb.m_axis_tlast,
+            |(sd_tb_top.dut.u_index.probe_read_request & ~sd_tb_top.dut.u_index.read_issue));
     end
   end
 

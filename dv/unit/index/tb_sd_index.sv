@@ -299,6 +299,7 @@ module tb_sd_index;
   longint unsigned         backlog_cycles;
   longint unsigned         backlog_reads;
   longint unsigned         backlog_probes;
+  longint unsigned         port_cycles;
   int                      wb_peak;
 
   // collision coverage from the table
@@ -689,11 +690,16 @@ module tb_sd_index;
       evt_free_empty += int'(idx_evt_free_empty);
       evt_index_error += int'(idx_evt_index_error);
       evt_chain_error += int'(idx_evt_chain_error);
-      if (sha_dig_valid && !idx_dig_ready) begin
+      // A read counts from its ARVALID through its RLAST, in the cycles when a
+      // digest waits for its read at the port or in a probe that is ready to
+      // read and not issued.
+      if (sha_dig_valid && !idx_dig_ready || |(dut.probe_read_request & ~dut.read_issue)) begin
         backlog_cycles++;
-        // a read counts from its ARVALID through its RLAST
         backlog_reads += longint'(reads_open) + longint'(m_axi_arvalid && !m_axi_arready) +
             longint'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      end
+      if (sha_dig_valid && !idx_dig_ready) begin
+        port_cycles++;
         backlog_probes += longint'(PROBES - $countones(dut.probe_free));
       end
       if (WBS - $countones(dut.wb_free) > wb_peak) wb_peak = WBS - $countones(dut.wb_free);
@@ -921,6 +927,7 @@ module tb_sd_index;
     backlog_cycles = 0;
     backlog_reads = 0;
     backlog_probes = 0;
+    port_cycles = 0;
     wb_peak = 0;
     pushes = 0;
     digest_named.delete();
@@ -1313,7 +1320,7 @@ module tb_sd_index;
     end
     final_checks(chain_limit);
     mean = real'(backlog_reads) / real'(backlog_cycles);
-    busy = real'(backlog_probes) / real'(backlog_cycles);
+    busy = port_cycles > 0 ? real'(backlog_probes) / real'(port_cycles) : 0.0;
     $display(
         "index: %0d backlog cycles, mean probe entries busy %0.2f, mean reads in flight %0.1f (%0.3f), write-back entries busy at most %0d",
         backlog_cycles, busy, mean, mean, wb_peak);
