@@ -677,15 +677,22 @@ cycle.
 Index engine
 ------------
 
-``sd_index`` keeps an in-flight table of 16 probe entries and
-``SD_WB_ENTRIES`` (16) write-back entries. A probe entry reads buckets with ARID
-equal to its number. Once its last read has returned and the outcome is an
-insert or a spill, it hands the digest, bucket and waiters to a write-back
-entry and is free for the next digest. Misses then do not hold probe entries
-through their write latency (R13). The index accepts at most one digest per
-cycle, under a credit count of probe entries not yet promised to a digest in
-the compare pipeline. The credit comes back when a digest merges, when a probe
-hands off, and when a finished probe is posted.
+``sd_index`` keeps an in-flight table of ``SD_PROBE_ENTRIES`` (24) probe
+entries and ``SD_WB_ENTRIES`` (16) write-back entries. A probe entry reads
+buckets, each read with an ID from a pool of ``SD_READ_IDS`` (16). Once its last
+read has returned and the outcome is an insert or a spill, it hands the digest,
+bucket and waiters to a write-back entry and is free for the next digest.
+Misses then do not hold probe entries through their write latency (R13). The
+index accepts at most one digest per cycle, under a credit count of probe
+entries not yet promised to a digest in the compare pipeline. The credit comes
+back when a digest merges, when a probe hands off, and when a finished probe is
+posted.
+
+There are more probe entries than read IDs because a probe spends about ten
+cycles outside its read for every bucket (last beats, decision, posting or
+hand-off, and the next digest through the compare). With one ID per entry those
+cycles left the ID idle. With the pool, the eight spare entries hold digests
+whose reads are ready, so a returned ID goes out again at once.
 
 Compare pipeline
 ~~~~~~~~~~~~~~~~
@@ -749,7 +756,7 @@ Entry state machines
    * - WAIT
      - released by its predecessor, to ISSUE
    * - ISSUE
-     - its read wins the AR port, to READ
+     - its read wins the AR port and a read ID, to READ
    * - READ
      - the control beat arrives: to ISSUE for the next chain bucket, to POST
        on a result, to HANDOFF on a miss at the chain end
@@ -757,6 +764,11 @@ Entry state machines
      - a write-back entry is free, to FREE
    * - POST
      - taken by the poster, to FREE
+
+A probe in READ holds its read ID only until RLAST. The control beat reaches
+the probe two cycles later, and by then the ID may carry another probe's read.
+Up to 18 probes can therefore be in READ, 16 with a read outstanding and two
+whose last beat is still in the beat stages.
 
 The decision is made on the control beat (beat 7) with the digest compares of
 beats 0 to 5 and the locators of beats 6 and 7:
@@ -804,13 +816,26 @@ of the bucket reads it only after the last write response of the entry ahead.
 Memory ports
 ~~~~~~~~~~~~
 
-The read port registers one AR at a time, round-robin among probes in ISSUE.
-Each R beat is registered, compared in the next cycle with the matching half of
-the digest of the probe named by RID (eight 16-bit groups), and handed to that
-probe a cycle later with its equal bit. The compare thus runs as beats arrive,
-and bursts of different IDs may interleave. A beat counter per ID gives the beat
-number. ``m_axi_rready`` and ``m_axi_bready`` are high outside reset, and any
-read or write can take its response.
+The read port registers one AR at a time, round-robin among probes in ISSUE,
+and gives it the lowest free read ID. A 16-bit free mask and an owner table
+(ID to probe, 5 bits each) hold the pool. The AR register loads when it is
+empty or its AR is taken, a probe is in ISSUE and an ID is free. An RLAST
+accepted in the same cycle counts as a free ID. When no other ID is free, its
+RID goes straight into the AR register, so the ID is presented again in the
+next cycle. This adds a path from ``m_axi_rvalid``, ``m_axi_rlast`` and
+``m_axi_rid`` through a 2:1 mux of 4 bits into ARID, and through the load
+enable to the 24 probe state registers. With a fifth of the period taken by
+the input delay, the path is a few gates long and fits.
+
+Each R beat is registered together with the owner of its RID, read from the
+owner table in the handshake cycle. An RLAST whose ID is loaded again in that
+cycle thus still reaches the probe that issued the read, because the new owner
+is written at the clock edge. In the next cycle the beat is compared with the
+matching half of that probe's digest (eight 16-bit groups), and a cycle later
+it is handed to the probe with its equal bit. The compare thus runs as beats
+arrive, and bursts of different IDs may interleave. A beat counter per ID gives
+the beat number. ``m_axi_rready`` and ``m_axi_bready`` are high outside reset,
+and any read or write can take its response.
 
 The write port registers one AW at a time, round-robin among write-back entries
 in ISSUE, with AWID equal to the entry. An accepted AW queues its entry for the
@@ -838,10 +863,10 @@ Posting order and free list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sd_index_post`` queues retiring entries in retire order, one probe and one
-write-back entry per cycle at most, in a 32-entry queue. It takes the oldest,
-frees the entry at once (it copies what it needs), posts the primary result in
-the next cycle and then one waiter per cycle, with NEW turned into DUPLICATE for
-waiters. Waiters are linked per tag in a 64 x 6 link RAM, which a merge writes
+write-back entry per cycle at most, in a queue of 64 entries, the power of two
+above the 40 entries of the table. It takes the oldest, frees the entry at once
+(it copies what it needs), posts the primary result in the next cycle and then
+one waiter per cycle, with NEW turned into DUPLICATE for waiters. Waiters are linked per tag in a 64 x 6 link RAM, which a merge writes
 (``link[tail] = new tag``) and the poster reads one link ahead. Results go to
 the record unit one per cycle and are always accepted.
 
@@ -1055,20 +1080,50 @@ and the record port. The measured latency is reported in the README.
 Reads in flight
 ~~~~~~~~~~~~~~~
 
-Sixteen probe entries give sixteen ARIDs. A probe holds its entry for about
-300 + 15 cycles at 300 cycles of latency. A chain bucket is a further read by
-the same entry, and chains do not change the count of reads outstanding. To
-keep sixteen reads in flight, digests must arrive about once in 20 cycles, far
-faster than the chunk rate. The figure is therefore a capacity of the engine,
-measured with digests driven back to back by the test ``index_inflight`` of
-``make unit-index``, with half the digests hitting. The measured mean is
-reported in the README.
+The figure is the mean number of bucket reads outstanding over the cycles in
+which a digest waits for its read. It waits either at the port
+(``sha_dig_valid`` high and ``idx_dig_ready`` low), or in a probe that is ready
+to read and is not issued in that cycle. A read counts from the cycle its
+ARVALID rises through the cycle of its RLAST. At 300 cycles of latency a read
+then spans 308 cycles, and the target of 16.0 to one decimal (at least 15.95)
+allows each ID less than one idle cycle per read on average. Fill and drain
+fall outside the window, because a ready probe is issued at once while IDs are
+free, and at the end no digest waits. Before the pool, a probe held its ID from
+arrival to posting, so a digest waiting for its read always waited at the
+port. An idle ID in the window means either that every probe entry is busy
+without a read to make, or that a ready probe was refused although an ID was
+free.
 
-Misses leave their probe entry at the hand-off, and write latency does not hold
-probe entries. With all digests missing and writes as slow as reads, each
-write-back entry retires about one insert per write latency. The plan had 8
-write-back entries, which held reads in flight near 8 in that case, so the
-block has 16, one per probe entry.
+An ID is idle only when no probe is in ISSUE at its RLAST. Before the pool,
+the ID of a probe was idle for 3 cycles between two buckets of a chain and 7 or
+more between the last read of one digest and the first read of the next (last
+beats, decision, posting, credit, two compare stages, AR register). With the
+same count, ``make unit-index`` measured 15.41 reads with all digests missing
+and 15.61 with half hitting. With the pool and 24 probe entries a probe is
+nearly always in ISSUE when an ID returns, and both tests read 16.000. Chains
+do not change the count, because a chain bucket is one more read from the
+pool.
+
+To keep sixteen reads in flight, digests must arrive about once in 20 cycles,
+far faster than the chunk rate. The figure is therefore a capacity of the
+engine, measured with digests driven back to back by the tests
+``index_inflight`` (half the digests hit) and ``index_inflight_miss`` (all
+miss) of ``make unit-index``, and at the top level with tiny files by
+``make top_rabin_inflight`` and ``make top_gear_inflight``. The measured means
+are reported in the README.
+
+Write-back entries bound the figure when most digests miss. A probe hands its
+miss to a write-back entry, which holds it for one write (insert) or two
+serial writes (spill). Reads stay at 16 only while the write-back entries
+retire misses as fast as the reads produce them, that is while the mean write
+time per lookup, divided over 16 write-back entries, stays below the read time
+per lookup divided over 16 IDs. With inserts into buckets that have room and
+writes as slow as reads, the two are about equal, and the eight spare probe
+entries absorb the difference. The all-miss bench spills about one lookup in
+nine and still reads 16.000. A stream in which every lookup spills would hold
+each write-back entry for 600 cycles or more and keep reads near 8. The plan
+had 8 write-back entries, which held reads near 8.7 with all digests missing,
+so the block has 16.
 
 RAMs
 ~~~~
@@ -1113,8 +1168,14 @@ The last two stay in flops because they are under 4,096 bits. The largest flop
 arrays sit outside the wrappers on purpose, because they are read or written on
 many ports at once: the SHA slots (about 1,570 bits each, 16 slots), the index
 entries with their digests, and the per-tag tables of dispatch and the record
-unit. The synthesized cell count and slack are reported in the README
-from ``make synth``.
+unit. The index digests (24 x 256 bits in probe entries, 16 x 256 in
+write-back entries) stay in flops because every arriving digest is compared
+with all of them in the same cycle. The other fields of an index entry are
+under 4,096 bits as a table (locators 24 x 64, buckets 24 x 41), and they are
+read by several muxes at once (hand-off, poster, read port). A write-back
+entry holds no bucket image, because it builds its W beats from its digest,
+locator and control word. The synthesized cell count and slack are reported in
+the README from ``make synth``.
 
 Unit interfaces
 ---------------

@@ -3,8 +3,11 @@ Design review
 
 The plan of the block was reviewed before design began by engineers who had no
 part in it, working concrete cases through it. A second review of the plan
-followed later. Each finding below was shown with a failing case, and the
-design carries the fix. The last column names the test or run that covers the
+followed later. The change of the index engine from one read ID per probe
+entry to 24 probe entries sharing a pool of 16 read IDs was reviewed in the
+same way, from the specification and the change alone (rows L1 to L7). Each
+finding below was shown with a failing case, and the design carries the fix or
+the reason for none. The last column names the test or run that covers the
 case, and says so where none does yet.
 
 .. list-table::
@@ -116,8 +119,9 @@ case, and says so where none does yet.
      - Random data mostly misses. Entries held through their write response
        keep only 8 to 12 reads outstanding.
      - serious, missed target
-     - 16 probe entries plus write-back entries that keep the bucket locked
+     - Probe entries plus write-back entries that keep the bucket locked
        and take part in merges (16 in the build, see the covering tests).
+       The build has 24 probe entries that share 16 read IDs (rows L1 to L7).
      - index unit bench tests index_inflight and index_inflight_miss (reads in flight at 300 cycles with chains, and with all misses); top-level test inflight. All-miss traffic kept only about 8.7 reads in flight with 8 write-back entries, so the block has 16
    * - S1
      - The chunking rules are taken from the plan, and the reference model is
@@ -169,3 +173,77 @@ case, and says so where none does yet.
        buckets gives CHAIN_ERROR without taking a bucket, writing or using a
        locator.
      - index unit bench test index_chain, top-level test index_chain and the reference model self-test
+   * - L1
+     - A read counted at the port from the cycle after its AR handshake through
+       its RLAST spans 307 of every 308 cycles at 300 cycles of latency, even
+       with its ID presented again in the cycle after RLAST. The mean is then
+       15.948, which prints 15.9, and no design that keeps one read per ID can
+       reach 16.0 by that count.
+     - serious, missed target if measured so
+     - The figure counts a read from the cycle its ARVALID rises through the
+       cycle of its RLAST, over the cycles in which a digest waits for its
+       read, at the port or in a ready probe that is not issued, so fill and
+       drain are left out. The microarchitecture document states it with the
+       budget.
+     - index unit bench tests index_inflight and index_inflight_miss, top-level
+       test inflight on both builds, all counting that way
+   * - L2
+     - Every lookup misses and spills. A write-back entry then holds each miss
+       for two serial writes of 300 cycles or more, the eight spare probe
+       entries fill with probes waiting to hand off, and reads fall to about
+       16 x 308 / 602 = 8.2.
+     - moderate, the figure holds only while write-back keeps up
+     - No change. The requirement's case is bucket chains with inserts, where
+       write-back time per lookup is about the read time. The bound and the
+       condition are stated with the budget in the microarchitecture document.
+     - index unit bench test index_inflight_miss (all misses, one spill in
+       about nine lookups, writes as slow as reads, 16.000)
+   * - L3
+     - The owner of an ID is read with the registered RID one cycle after the
+       RLAST. When the ID was loaded again in the RLAST cycle, the last beat
+       goes to the new owner, which decides on another digest's bucket, while
+       the old owner waits forever with its waiters.
+     - serious, hang and wrong result if built so
+     - The owner is read with the port RID in the handshake cycle and
+       registered with the beat, so the new owner written at the clock edge is
+       not seen. The microarchitecture document states it and the input path.
+     - assertion a_read_beat_route of the index checker (every beat reaches
+       the probe that issued its read, owner tracked from the AR handshake) in
+       all index unit tests and top-level tests. ID reuse in the cycle after
+       RLAST occurs on most reads of index_inflight and index_inflight_miss.
+   * - L4
+     - A probe stays in READ for two cycles after its RLAST, while its ID may
+       already carry another read. Up to 18 probes are in READ, so a check or
+       counter built on "READ holds an ID" fails.
+     - minor
+     - The microarchitecture document says that READ holds its ID only until
+       RLAST and gives the bound of 18. The checker tracks IDs from the port
+       and not from probe states.
+     - assertions a_read_owner_once and a_read_owner_live of the index checker
+   * - L5
+     - The specification still gave ARID as the probe entry, had no rule for an
+       ID presented again after its RLAST or for which lookup gets a freed ID,
+       and left the number of lookups in flight unstated next to the
+       requirement's figure of 16.
+     - minor
+     - The specification gives ARID as a read ID, states that an ID can go out
+       in the cycle after its RLAST, that the order in which waiting lookups
+       get IDs is free, and that up to 24 digests are in flight with up to 16
+       bucket reads.
+     - specification only
+   * - L6
+     - The ID owner table was not reset, although it steers R beats.
+     - minor
+     - The owner table is reset with the pool.
+     - index unit bench test index_reset (reset in mid-traffic) and every test
+       from random initial state
+   * - L7
+     - The pipeline model had one read ID per probe entry, so a probe ready to
+       read without an ID, while an equal or same-bucket digest compares or its
+       predecessor retires, was never explored.
+     - minor
+     - The pipeline model has a ready state, a pool of read IDs smaller than
+       the probe entries, a read port that reuses a returned ID in the same
+       cycle, and checks that IDs are exclusive and routed to their owner. No
+       counterexample was found.
+     - make model (all pipeline runs with two probe entries and one read ID)

@@ -32,9 +32,13 @@ entries take part in the compare.
    * - waiting
      - probe
      - queued behind an older entry of the same home bucket
+   * - ready
+     - probe
+     - bucket known, waiting for the read port and a free read ID
    * - reading
      - probe
-     - one bucket read outstanding with ARID equal to the entry
+     - one bucket read outstanding, with a read ID that it holds until the
+       response
    * - handing off
      - probe
      - outcome is an insert or a spill, waiting for a free write-back entry
@@ -62,15 +66,21 @@ kinds. If an entry holds the same digest, the new tag joins that entry's waiter
 set and makes no memory access. Otherwise the digest takes a free probe entry.
 If a live entry of the same home bucket is marked as the tail of its bucket, the
 new entry becomes that entry's follower and waits, and it takes over the tail
-mark. If none is, the new entry reads the home bucket at once. Each live entry
-therefore has either a follower or the tail mark, never both.
+mark. If none is, the new entry is ready to read the home bucket at once. Each
+live entry therefore has either a follower or the tail mark, never both.
+
+Reads take an ID from a pool that has fewer IDs than there are probe entries.
+The read port takes one ready entry per cycle and gives it a free ID. A read
+response returns its ID, and the port may give that ID to the next read in the
+same cycle. The response is still routed to the entry that owned the ID before
+that cycle.
 
 A reading probe compares the returned bucket. A hit finishes with DUPLICATE and
-the stored locator. A miss with an overflow address reads the next bucket,
-unless that bucket would make the chain longer than CHAIN_LIMIT, which gives
-CHAIN_ERROR. A miss at the end of the chain finishes with CHAIN_ERROR when the last bucket is
-full and the chain already has CHAIN_LIMIT buckets, and otherwise hands off. A
-read error finishes with READ_ERROR.
+the stored locator. A miss with an overflow address is ready to read the next
+bucket, unless that bucket would make the chain longer than CHAIN_LIMIT, which
+gives CHAIN_ERROR. A miss at the end of the chain finishes with CHAIN_ERROR when
+the last bucket is full and the chain already has CHAIN_LIMIT buckets, and
+otherwise hands off. A read error finishes with READ_ERROR.
 
 The hand-off copies the digest, the bucket, the waiter set, the tail mark and
 the follower link into a free write-back entry, assigns LOCATOR_NEXT and frees
@@ -82,7 +92,7 @@ finishes the entry with WRITE_ERROR and the assigned locator.
 The poster sends one result per cycle. When it is not draining an entry, it
 takes one finished entry, posts the primary's result and retires the entry in
 that cycle. Retiring takes the entry out of the compare and releases its
-follower, which then reads the home bucket. Because a write-back entry finishes
+follower, which is then ready to read the home bucket. Because a write-back entry finishes
 only on its last response, the follower always reads the updated bucket. An
 entry with waiters then drains, posting one waiter per cycle (NEW becomes
 DUPLICATE, every other code and the locator are copied), and is freed after its
@@ -183,9 +193,13 @@ Pipeline model
 cycle the environment may present one digest (when ``idx_dig_ready`` is high),
 return one read or write response, and push one free bucket, and the poster
 picks any finished entry. Within the cycle the model applies, in this order, the
-poster (posting, retiring and follower release), the memory response, the
-hand-off of one probe entry to one write-back entry, one free-list pop and push,
-and the compare. Every step reads the table as it was at the start of the cycle.
+poster (posting, retiring and follower release), the memory response, the read
+port, the hand-off of one probe entry to one write-back entry, one free-list pop
+and push, and the compare. Every step reads the table as it was at the start of
+the cycle. The read port takes any entry that was ready at the start of the
+cycle and gives it the lowest free ID, counting the ID that the response of the
+cycle has just returned. It never idles while an entry is ready and an ID is
+free, which is the rule that keeps the read channel busy.
 Arrivals can come in consecutive cycles and in the cycle an entry retires or
 hands off. ``COMPARE_STAGES`` selects a compare of one cycle, or of two cycles
 with a registered match (equal and tail bits per entry) between the stages.
@@ -195,22 +209,33 @@ with a registered match (equal and tail bits per entry) between the stages.
 
    * - Item
      - ``pipeline``
-     - ``pipeline_wb2``
-   * - probe entries, write-back entries
-     - 2, 1
-     - 2, 2
+     - ``pipeline_two``
+     - ``pipeline_wb2``, ``pipeline_two_wb2``
+   * - compare
+     - one cycle
+     - two cycles
+     - one cycle, two cycles
+   * - probe entries, read IDs, write-back entries
+     - 2, 1, 1
+     - 2, 1, 1
+     - 2, 1, 2
    * - digests arriving
      - 4
      - 3
+     - 3
    * - digests, buckets, entries per bucket, CHAIN_LIMIT
+     - as in the message model
      - as in the message model
      - as in the message model
    * - free-list depth, spare buckets, injected errors
      - 1, 2, at most 1
      - 1, 2, at most 1
+     - 1, 2, at most 1
 
-Each size runs with both compare variants. Write errors in this model apply the
-write in full or not at all.
+Write errors in this model apply the write in full or not at all. One read ID
+is the smallest pool that runs dry. With two home buckets at most two probes
+are reading or ready at once, because probes of one bucket wait for each
+other, so a pool of two IDs would never leave a probe waiting for one.
 
 Properties
 ----------
@@ -259,6 +284,11 @@ holds from every reachable state.
        every hand-off chain, so no chain has a cycle
    * - one result per cycle
      - the pipeline model fails on a second result in one cycle
+   * - read IDs are exclusive
+     - the pipeline model fails on a read issued with an ID that is
+       outstanding, and checks in every state that each outstanding read
+       belongs to the reading entry of its bucket and that a reading entry
+       has exactly one read
    * - no deadlock
      - from every reachable state, a state is reachable in which every accepted
        digest has its result, given that memory responds and software pushes
@@ -268,9 +298,9 @@ Cover properties fail a run when a case is never reached: a probe queued behind
 its bucket, a merge, a write-back waiting for the free list, a read through an
 overflow link, a linked spill, a CHAIN_ERROR, a lost spare bucket, and a dead
 entry left by a failed insert (message model), and a draining entry, two
-finished entries waiting for the poster and a probe waiting for a write-back
-entry (pipeline model). A size that cannot reach a case has that cover removed
-by ``run.sh``.
+finished entries waiting for the poster, a probe waiting for a write-back
+entry and a ready probe waiting for a read ID (pipeline model). A size that
+cannot reach a case has that cover removed by ``run.sh``.
 
 Counterexamples
 ---------------
@@ -393,12 +423,15 @@ at the ports.
 What the models leave out
 -------------------------
 
-* Sizes. Two probe entries of 16, one or two write-back entries of 8, a free
-  list of one of 32, buckets of one or two entries instead of three, and four or
-  five digests in a run.
+* Sizes. Two probe entries of 24, one read ID of 16, one or two write-back
+  entries of 16, a free list of one of 32, buckets of one or two entries instead
+  of three, and four or five digests in a run.
 * AXI detail. A bucket read is one response rather than eight beats, and the
-  compare runs on that response. AR, AW and W handshakes are not modelled (a
-  request goes out in the cycle it is decided), nor is W after AW.
+  compare runs on that response. The two beat stages between RLAST and the
+  probe's decision are not modelled, so the decision falls in the cycle that
+  returns the ID. The message model keeps one read ID per probe entry. AR, AW
+  and W handshakes are not modelled. A read goes out in the cycle the read port
+  takes it, a write in the cycle it is decided, and W after AW is not modelled.
 * Errors. At most one injected error per run. The pipeline model applies a
   failed write in full or not at all.
 * Configuration. The index starts empty, CHAIN_LIMIT never changes, so a chain
@@ -416,8 +449,9 @@ Runs
 ``bash dv/murphi/run.sh build/murphi`` (the ``make model`` target) generates
 every variant with rumur, compiles it with ``cc -O2 -mcx16`` and runs it with a
 limit of 300 seconds. The times below are from one run of the target on a
-shared machine. On the same machine under heavy load they were up to twice as
-long (``pipeline_two`` took 87 s).
+shared machine at a load average of about 20 on eight cores, so they are upper
+bounds. Most of the time of the pipeline runs goes into the liveness check,
+which runs on one thread.
 
 .. list-table::
    :header-rows: 1
@@ -429,32 +463,41 @@ long (``pipeline_two`` took 87 s).
    * - ``message``
      - 
      - 687,156
-     - 40
+     - 155
    * - ``message_cap2``
      - 
      - 245,082
-     - 15
+     - 55
    * - ``pipeline``
      - one cycle
-     - 173,764
-     - 37
+     - 136,622
+     - 176
    * - ``pipeline_two``
      - two cycles
-     - 249,748
-     - 61
+     - 26,802
+     - 25
    * - ``pipeline_wb2``
      - one cycle
-     - 35,750
-     - 7
+     - 28,006
+     - 44
    * - ``pipeline_two_wb2``
      - two cycles
-     - 44,790
-     - 11
+     - 35,694
+     - 39
 
 The five counterexample runs take under a second each. The whole target,
-including generation and compilation, took about four minutes.
+including generation and compilation, took about fourteen minutes at that
+load.
+
+The two-cycle compare with four arrivals was run once by hand and passed, with
+199,278 states in 233 s at a load average of about 16. In ``make model`` at a
+load of about 25 it ran past the 300-second limit, so the target runs it with
+three arrivals. What that leaves out is every case that needs four digests in
+flight with the two-cycle compare, such as a merge, a same-bucket follower and
+a spill all meeting the single read ID. The one-cycle compare still covers
+four arrivals.
 
 The pipeline model with two write-back entries and four arrivals was run once
-by hand and passed, with 340,466 states in 164 s (one-cycle compare) and
-468,446 states in 215 s (two cycles). It is not part of ``make model`` because
-on a loaded machine it would come too close to the five-minute limit.
+by hand before read IDs were added, and passed with 340,466 states (one-cycle
+compare) and 468,446 states (two cycles). It is not part of ``make model``
+because it would run past the five-minute limit.

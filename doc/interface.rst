@@ -141,7 +141,7 @@ Ports
    * - ``m_axi_arid``
      - out
      - 4
-     - probe entry, 0 to 15
+     - read ID, 0 to 15
    * - ``m_axi_awid``
      - out
      - 4
@@ -468,9 +468,14 @@ reported NEW exactly once per index, provided no write error occurs.
 Memory transactions
 ~~~~~~~~~~~~~~~~~~~
 
-A bucket read is one burst of 8 beats of 16 bytes with ARID equal to the probe
-entry (0 to 15), so up to 16 reads are outstanding. Responses to different IDs
-may return in any order. An insert is one burst of 8 beats with strobes on the
+The index holds up to 24 digests in flight and has up to 16 bucket reads
+outstanding. A bucket read is one burst of 8 beats of 16 bytes. Its ARID is one
+of 16 read IDs and names that read and nothing else. An ID is taken when its
+read is presented on AR and free again when the read's RLAST is accepted, and
+it can be presented with the next read in the following cycle. No two
+outstanding reads carry the same ARID. The reads of one lookup that follows a
+chain may use different IDs. Responses to different IDs may return in any
+order, and their beats may interleave. An insert is one burst of 8 beats with strobes on the
 entry's digest and locator and on the control word. A spill writes the new
 bucket as a burst of 8 beats with all strobes set, and the link as a single
 beat at bucket address + 112 with strobes on bytes 8 to 15 (the control word).
@@ -796,6 +801,12 @@ Where requests meet
        NEW is free
    * - digests of one home bucket in flight
      - probes run in arrival order at the index
+   * - RLAST of a read and the next AR
+     - the ID of that read can be presented on AR in the cycle after its RLAST
+       is accepted
+   * - more lookups ready to read than free read IDs
+     - which lookup gets the next free ID is free, and lookups of one home bucket
+       keep their arrival order
    * - FREE_PUSH_HI write and a spill taking a bucket in the same cycle
      - both happen; the level changes by the difference, and a push into a full
        list is refused with PSLVERR even if a bucket is taken in that cycle
