@@ -172,14 +172,14 @@ ingress, two each in loop and record, and one in regs.
    * - m05
      - index
      - control
-     - ``sd_index.v:259``
+     - ``sd_index.v:265``
      - ``if (entry_retire[p] && entry_follower[p]) begin``
      - ``if (!(entry_retire[p] && entry_follower[p])) begin``
      - ``unit-index``
    * - m06
      - index
      - control
-     - ``sd_index_post.v:137``
+     - ``sd_index_post.v:144``
      - ``walk_q     <= !walk_end;``
      - ``walk_q     <= 1'b0;``
      - ``unit-index``
@@ -326,7 +326,7 @@ ingress, two each in loop and record, and one in regs.
    * - m27
      - index
      - data
-     - ``sd_index.v:248``
+     - ``sd_index.v:254``
      - ``merge_waiters = merge_waiters | entry_waiters[p];``
      - ``merge_waiters = merge_waiters;``
      - ``unit-index``
@@ -370,7 +370,10 @@ the check that tripped, so ``index_chain`` stands for whichever index test
 came first by name. The time covers copying, building and running one mutant.
 The runs shared a loaded eight-core machine, two runners at a time with four
 compile jobs each, so an unloaded machine will be faster. The baselines took
-36 s (regs) to 212 s (index) each.
+36 s (regs) to 212 s (index) each. The nine index rows were run again after
+the read ID pool went in (``make mutants`` with those ids, one runner with two
+compile jobs, load average about 15), and their times and checks are from that
+run. All nine were killed, and the index baseline took 318 s.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +390,7 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
    * - m02
      - killed
      - ``index_chain``, write to 10000080 beat 0 strobes 00ff, expected 0000
-     - 105 s
+     - 174 s
    * - m03
      - survived
      - all tests passed
@@ -395,11 +398,11 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
    * - m05
      - killed
      - ``index_chain``, assertion ``a_follower_waits``
-     - 170 s
+     - 119 s
    * - m06
      - killed
      - ``index_chain``, assertion ``a_idle_settled``
-     - 135 s
+     - 147 s
    * - m07
      - killed
      - ``unit-loop-gear``, stream 2 beat 0 hash 5a4524d8a263e029, model 987ba4b4d6348529
@@ -419,7 +422,7 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
    * - m11
      - killed
      - ``index_chain``, write to 10000080 beat 0 strobes ff00, expected 0000
-     - 77 s
+     - 88 s
    * - m12
      - killed
      - ``unit-record``, stream 8 tag 12 beat 0: 0000eb4f00000864, expected 0000000000000801
@@ -431,11 +434,11 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
    * - m14
      - killed
      - ``index_chain``, assertion ``a_write_id_free``
-     - 72 s
+     - 82 s
    * - m15
      - killed
      - ``index_chain``, insert into bucket 10000180 does not follow its control word 1
-     - 53 s
+     - 88 s
    * - m16
      - killed
      - ``staging_ring_full``, tag 0 appended while in use (cycle 3849)
@@ -482,8 +485,8 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
      - 111 s
    * - m27
      - killed
-     - ``index_chain``, tag 15 digest 908bc50a77d74e53: result 4, model 1
-     - 70 s
+     - ``index_chain``, DUPLICATE tag 15 with locator ffffffffffff02
+     - 96 s
    * - m28
      - killed
      - ``unit_sha``, digest of tag 51 (length 0) is 78a36fe009cc3434b52db30cf61a288c721d822cb05158ae4aed2c54839cc9ab, expected 55b852781b9995a44c939b64
@@ -491,7 +494,7 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
    * - m29
      - killed
      - ``index_chain``, assertion ``a_result_owed``
-     - 54 s
+     - 77 s
    * - m30
      - killed
      - ``ingress_random_rabin``, stream 9 state ffffffffffffffff/0/0, expected 0000000000000000/0/0 (cycle 16)
@@ -499,7 +502,7 @@ compile jobs each, so an unloaded machine will be faster. The baselines took
    * - m31
      - killed after the new check (survived the first run)
      - ``index_chain``, ``sd_index_wb_checker`` assertion ``a_post_frees``
-     - 60 s
+     - 77 s
 
 Survivors
 ---------
