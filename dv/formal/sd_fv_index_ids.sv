@@ -1,17 +1,17 @@
 // Read ID pool of the index read port, one probe more than IDs, every ID followed
 module sd_fv_index_ids (
-    input wire           clk,
-    input wire           rst_n,
-    input wire [   16:0] rd_request,
-    input wire [  696:0] rd_bucket,
-    input wire [   16:0] rd_chain,
-    input wire [ 4351:0] rd_digest,
-    input wire           m_axi_arready,
-    input wire [  127:0] m_axi_rdata,
-    input wire [    3:0] m_axi_rid,
-    input wire [    1:0] m_axi_rresp,
-    input wire           m_axi_rlast,
-    input wire           m_axi_rvalid
+    input wire          clk,
+    input wire          rst_n,
+    input wire [  16:0] rd_request,
+    input wire [ 696:0] rd_bucket,
+    input wire [  16:0] rd_chain,
+    input wire [4351:0] rd_digest,
+    input wire          m_axi_arready,
+    input wire [ 127:0] m_axi_rdata,
+    input wire [   3:0] m_axi_rid,
+    input wire [   1:0] m_axi_rresp,
+    input wire          m_axi_rlast,
+    input wire          m_axi_rvalid
 );
 
   localparam integer PROBES = 17;
@@ -77,25 +77,26 @@ module sd_fv_index_ids (
   reg started_q = 1'b0;
   always @(posedge clk) started_q <= 1'b1;
   always @* begin
-    if (!started_q) assume (!rst_n);
-    else assume (rst_n);
+    if (!started_q)
+      assume (!rst_n);
+      else assume (rst_n);
   end
-  wire live = started_q && rst_n;
+  wire                      live = started_q && rst_n;
 
   // reads seen at the port: open IDs, beats taken and the probe that issued each
-  wire                 ar_take = m_axi_arvalid && m_axi_arready;
-  wire                 r_take = m_axi_rvalid && m_axi_rready;
-  wire                 r_last = r_take && m_axi_rlast;
-  reg  [      IDS-1:0] open_q;
-  reg  [    IDS*3-1:0] beats_q;
-  reg  [IDS*PROBE_W-1:0] owner_q;
-  reg  [  PROBE_W-1:0] ar_owner_q;
-  reg  [   PROBES-1:0] reading_q;
-  reg  [          1:0] route_valid_q;
-  reg  [  PROBE_W-1:0] route0_q;
-  reg  [  PROBE_W-1:0] route1_q;
-  integer i;
-  integer k;
+  wire                      ar_take = m_axi_arvalid && m_axi_arready;
+  wire                      r_take = m_axi_rvalid && m_axi_rready;
+  wire                      r_last = r_take && m_axi_rlast;
+  reg     [        IDS-1:0] open_q;
+  reg     [      IDS*3-1:0] beats_q;
+  reg     [IDS*PROBE_W-1:0] owner_q;
+  reg     [    PROBE_W-1:0] ar_owner_q;
+  reg     [     PROBES-1:0] reading_q;
+  reg     [            1:0] route_valid_q;
+  reg     [    PROBE_W-1:0] route0_q;
+  reg     [    PROBE_W-1:0] route1_q;
+  integer                   i;
+  integer                   k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,66 +5,66 @@ module sd_index_checker #(
     parameter int WBS = 16,
     parameter int ENTRIES = PROBES + WBS
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   sha_dig_valid,
-    input logic [            5:0] sha_dig_tag,
-    input logic                   idx_dig_ready,
-    input logic                   idx_res_valid,
-    input logic [            5:0] idx_res_tag,
-    input logic [            2:0] idx_res_result,
-    input logic [           47:0] m_axi_araddr,
-    input logic [            3:0] m_axi_arid,
-    input logic [            7:0] m_axi_arlen,
-    input logic                   m_axi_arvalid,
-    input logic                   m_axi_arready,
-    input logic [            3:0] m_axi_rid,
-    input logic                   m_axi_rlast,
-    input logic                   m_axi_rvalid,
-    input logic                   m_axi_rready,
-    input logic [           47:0] m_axi_awaddr,
-    input logic [            3:0] m_axi_awid,
-    input logic [            7:0] m_axi_awlen,
-    input logic                   m_axi_awvalid,
-    input logic                   m_axi_awready,
-    input logic [          127:0] m_axi_wdata,
-    input logic [           15:0] m_axi_wstrb,
-    input logic                   m_axi_wlast,
-    input logic                   m_axi_wvalid,
-    input logic                   m_axi_wready,
-    input logic [            3:0] m_axi_bid,
-    input logic                   m_axi_bvalid,
-    input logic                   m_axi_bready,
-    input logic [            5:0] reg_bucket_bits,
-    input logic                   reg_locator_we,
-    input logic [           63:0] reg_locator_wdata,
-    input logic [           63:0] idx_locator_next,
-    input logic                   reg_free_push,
-    input logic                   idx_free_full,
-    input logic [            5:0] idx_free_level,
-    input logic                   idx_idle,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       sha_dig_valid,
+    input logic [                5:0] sha_dig_tag,
+    input logic                       idx_dig_ready,
+    input logic                       idx_res_valid,
+    input logic [                5:0] idx_res_tag,
+    input logic [                2:0] idx_res_result,
+    input logic [               47:0] m_axi_araddr,
+    input logic [                3:0] m_axi_arid,
+    input logic [                7:0] m_axi_arlen,
+    input logic                       m_axi_arvalid,
+    input logic                       m_axi_arready,
+    input logic [                3:0] m_axi_rid,
+    input logic                       m_axi_rlast,
+    input logic                       m_axi_rvalid,
+    input logic                       m_axi_rready,
+    input logic [               47:0] m_axi_awaddr,
+    input logic [                3:0] m_axi_awid,
+    input logic [                7:0] m_axi_awlen,
+    input logic                       m_axi_awvalid,
+    input logic                       m_axi_awready,
+    input logic [              127:0] m_axi_wdata,
+    input logic [               15:0] m_axi_wstrb,
+    input logic                       m_axi_wlast,
+    input logic                       m_axi_wvalid,
+    input logic                       m_axi_wready,
+    input logic [                3:0] m_axi_bid,
+    input logic                       m_axi_bvalid,
+    input logic                       m_axi_bready,
+    input logic [                5:0] reg_bucket_bits,
+    input logic                       reg_locator_we,
+    input logic [               63:0] reg_locator_wdata,
+    input logic [               63:0] idx_locator_next,
+    input logic                       reg_free_push,
+    input logic                       idx_free_full,
+    input logic [                5:0] idx_free_level,
+    input logic                       idx_idle,
     // table state
-    input logic [    ENTRIES-1:0] entry_live,
-    input logic [    ENTRIES-1:0] entry_retire,
-    input logic [    ENTRIES-1:0] entry_follower,
+    input logic [        ENTRIES-1:0] entry_live,
+    input logic [        ENTRIES-1:0] entry_retire,
+    input logic [        ENTRIES-1:0] entry_follower,
     input logic [ENTRIES*PROBE_W-1:0] entry_follower_probe,
-    input logic [ENTRIES*256-1:0] entry_digest,
-    input logic [     PROBES-1:0] probe_free,
-    input logic [     PROBES-1:0] probe_read_request,
-    input logic [     PROBES-1:0] read_issue,
-    input logic                   beat,
-    input logic [    PROBE_W-1:0] beat_probe,
-    input logic [        WBS-1:0] wb_free,
-    input logic                   valid_a,
-    input logic                   valid_b,
-    input logic [    ENTRIES-1:0] merge_into,
-    input logic [    ENTRIES-1:0] equal_b,
-    input logic [    ENTRIES-1:0] same_b,
-    input logic                   alloc,
-    input logic                   handoff,
-    input logic                   pop,
-    input logic                   free_head_valid,
-    input logic [    PROBE_W-1:0] credit
+    input logic [    ENTRIES*256-1:0] entry_digest,
+    input logic [         PROBES-1:0] probe_free,
+    input logic [         PROBES-1:0] probe_read_request,
+    input logic [         PROBES-1:0] read_issue,
+    input logic                       beat,
+    input logic [        PROBE_W-1:0] beat_probe,
+    input logic [            WBS-1:0] wb_free,
+    input logic                       valid_a,
+    input logic                       valid_b,
+    input logic [        ENTRIES-1:0] merge_into,
+    input logic [        ENTRIES-1:0] equal_b,
+    input logic [        ENTRIES-1:0] same_b,
+    input logic                       alloc,
+    input logic                       handoff,
+    input logic                       pop,
+    input logic                       free_head_valid,
+    input logic [        PROBE_W-1:0] credit
 );
 
   // An asynchronous reset that is low from time zero has no edge in
@@ -106,16 +106,16 @@ module sd_index_checker #(
 
   // read IDs: one burst per ID at a time, 8 beats each, owned by the probe
   // that issued it
-  logic [        15:0] read_open;
-  logic [         2:0] read_beats     [16];
-  logic [ PROBE_W-1:0] read_owner     [16];
-  logic [ PROBE_W-1:0] ar_owner;
-  logic [  PROBES-1:0] owner_busy;
-  logic                owner_twice;
-  logic [         1:0] beat_pending;
-  logic [ PROBE_W-1:0] beat_owner     [2];
-  logic [        15:0] ids_taken;
-  logic                id_returns;
+  logic [       15:0] read_open;
+  logic [        2:0] read_beats   [16];
+  logic [PROBE_W-1:0] read_owner   [16];
+  logic [PROBE_W-1:0] ar_owner;
+  logic [ PROBES-1:0] owner_busy;
+  logic               owner_twice;
+  logic [        1:0] beat_pending;
+  logic [PROBE_W-1:0] beat_owner   [ 2];
+  logic [       15:0] ids_taken;
+  logic               id_returns;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
