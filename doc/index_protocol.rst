@@ -92,11 +92,11 @@ finishes the entry with WRITE_ERROR and the assigned locator.
 The poster sends one result per cycle. When it is not draining an entry, it
 takes one finished entry, posts the primary's result and retires the entry in
 that cycle. Retiring takes the entry out of the compare and releases its
-follower, which is then ready to read the home bucket. Because a write-back entry finishes
-only on its last response, the follower always reads the updated bucket. An
-entry with waiters then drains, posting one waiter per cycle (NEW becomes
-DUPLICATE, every other code and the locator are copied), and is freed after its
-last waiter. An entry without waiters is freed at once.
+follower, which is then ready to read the home bucket. Because a write-back
+entry finishes only on its last response, the follower always reads the updated
+bucket. An entry with waiters then drains, posting one waiter per cycle (NEW
+becomes DUPLICATE, every other code and the locator are copied), and is freed
+after its last waiter. An entry without waiters is freed at once.
 
 Bypass rules
 ~~~~~~~~~~~~
@@ -499,5 +499,5 @@ four arrivals.
 
 The pipeline model with two write-back entries and four arrivals was run once
 by hand before read IDs were added, and passed with 340,466 states (one-cycle
-compare) and 468,446 states (two cycles). It is not part of ``make model``
-because it would run past the five-minute limit.
+compare) and 468,446 states (two cycles). It has not been run with read IDs
+and is not part of ``make model``.

@@ -471,18 +471,17 @@ Memory transactions
 The index holds up to 24 digests in flight and has up to 16 bucket reads
 outstanding. A bucket read is one burst of 8 beats of 16 bytes. Its ARID is one
 of 16 read IDs and names that read and nothing else. An ID is taken when its
-read is presented on AR and free again when the read's RLAST is accepted, and
-it can be presented with the next read in the following cycle. No two
-outstanding reads carry the same ARID. The reads of one lookup that follows a
-chain may use different IDs. Responses to different IDs may return in any
-order, and their beats may interleave. An insert is one burst of 8 beats with strobes on the
+read is presented on AR and free again when the read's RLAST is accepted, and it
+can be presented with the next read in the following cycle. No two outstanding
+reads carry the same ARID. The reads of one lookup that follows a chain may use
+different IDs. Responses to different IDs may return in any order, and their
+beats may interleave. An insert is one burst of 8 beats with strobes on the
 entry's digest and locator and on the control word. A spill writes the new
-bucket as a burst of 8 beats with all strobes set, and the link as a single
-beat at bucket address + 112 with strobes on bytes 8 to 15 (the control word).
-AWID is the write-back entry (0 to 15). The W beats of a burst are never
-presented before its AW. Every read and write is issued only when its response
-can be accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high outside
-reset.
+bucket as a burst of 8 beats with all strobes set, and the link as a single beat
+at bucket address + 112 with strobes on bytes 8 to 15 (the control word). AWID
+is the write-back entry (0 to 15). The W beats of a burst are never presented
+before its AW. Every read and write is issued only when its response can be
+accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high outside reset.
 
 Collisions in flight
 ~~~~~~~~~~~~~~~~~~~~
@@ -805,8 +804,8 @@ Where requests meet
      - the ID of that read can be presented on AR in the cycle after its RLAST
        is accepted
    * - more lookups ready to read than free read IDs
-     - which lookup gets the next free ID is free, and lookups of one home bucket
-       keep their arrival order
+     - which lookup gets the next free ID is free, and lookups of one home
+       bucket keep their arrival order
    * - FREE_PUSH_HI write and a spill taking a bucket in the same cycle
      - both happen; the level changes by the difference, and a push into a full
        list is refused with PSLVERR even if a bucket is taken in that cycle
