@@ -130,6 +130,14 @@ bounds.
      - abc pdr
      - PDR
      - pass
+   * - ``index_ids``
+     - ``sd_index_rd``
+     - no read is issued with an ID that is outstanding, every R beat reaches
+       the probe that issued its read, and no AR cycle is lost while a probe
+       is ready and an ID is free or returning
+     - smtbmc bitwuzla
+     - k-induction, depth 4
+     - pass
 
 .. list-table:: Run times
    :header-rows: 1
@@ -156,6 +164,8 @@ bounds.
      - 2
    * - ``regs_snapshot``
      - 95
+   * - ``index_ids``
+     - 38
 
 The whole target took 303 seconds of wall time and 340 seconds of processor
 time. Run one proof alone with ``make formal-<proof>``, for example
@@ -311,6 +321,19 @@ bound checker of ``sd_regs_counter`` follows every counter instance at the top
 level. The register bench writes the counter state directly to reach a carry,
 so it does not bind that checker.
 
+Read IDs
+--------
+
+``index_ids`` proves the read ID pool of ``sd_index_rd`` with 17 probes and
+the 16 IDs of the build, so the pool runs dry and a returned ID is handed
+straight to the next read. The wrapper plays the memory and the probes. It
+assumes that R beats come only for open IDs, eight to a burst, and that a
+probe asks for a read only while it has none open. It follows every ID at the
+port, with the probe that issued it, and the beats it has returned. The
+induction ties the free mask, the owner table and the beat counters of the
+read port to that record, and keeps one open read per probe. The ``index_ids``
+run time above was measured alone, with the machine at a load of about 20.
+
 Seeded faults
 -------------
 
@@ -357,14 +380,24 @@ induction is enough.
    * - ``regs_counter``
      - the carry out of the low word dropped
      - induction fails
+   * - ``index_ids``
+     - an issued ID is not taken out of the free mask
+     - fails at step 2
+   * - ``index_ids``
+     - a returning RLAST routed to the probe that takes its ID in that cycle
+     - undecided
+   * - ``index_ids``
+     - a returning ID not offered to the AR register
+     - undecided
 
 Left out
 --------
 
 The proofs leave out the following, which simulation covers:
 
-* the boundary loop, context table, staging rings, block builder, index engine
-  and register file, apart from the counters and their LO-then-HI read
+* the boundary loop, context table, staging rings, block builder, the
+  register file apart from the counters and their LO-then-HI read, and the
+  index engine apart from its read ID pool
 * whether dispatch returns each tag to the pool once, and the tag conservation
   across dispatch and the record unit
 * the round-robin arbiters of the index engine (``sd_index_rr``)

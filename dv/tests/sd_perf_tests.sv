@@ -90,7 +90,7 @@ package sd_perf_tests_pkg;
                          bit dig_valid, bit dig_ready, bit [SD_TAG_W-1:0] dig_tag,
                          bit [SD_DIGEST_W-1:0] dig_data, bit ar_fire, bit r_done, bit in_fire,
                          bit in_stall, bit [3:0] in_tid, bit [7:0] in_keep, bit in_last,
-                         bit out_fire, bit [63:0] out_data, bit out_last);
+                         bit out_fire, bit [63:0] out_data, bit out_last, bit read_waiting);
       // A start takes the buffer as it was before this cycle, so starts are
       // handled ahead of a write to the same slot in the same cycle.
       for (int slot = 0; slot < SD_NUM_SLOTS; slot++)
@@ -120,9 +120,11 @@ package sd_perf_tests_pkg;
         hashed[hex256(dig_data)].push_back(timing);
       end
 
-      // bursts count from the AR handshake through the last R beat
+      // Bursts count from the AR handshake through the last R beat, which is
+      // from ARVALID while ARREADY stays high. A digest waits for its read at
+      // the index port, or in a probe that is ready to read and not issued.
       if (ar_fire) reads_open++;
-      if (dig_valid && !dig_ready) begin
+      if (dig_valid && !dig_ready || read_waiting) begin
         backlog_cycles++;
         backlog_reads += reads_open;
         backlog_histogram[reads_open > SD_PROBE_ENTRIES ? SD_PROBE_ENTRIES : reads_open]++;
@@ -796,13 +798,14 @@ package sd_perf_tests_pkg;
                      env.counters[SD_CNT_BUCKET_READS], env.counters[SD_CNT_CHAIN_READS],
                      env.counters[SD_CNT_SPILLS], env.counters[SD_CNT_NEW],
                      env.counters[SD_CNT_DUPLICATE], env.counters[SD_CNT_MERGED]));
-      note($sformatf("FIGURE inflight %0.3f bucket reads open on average over %0d cycles with digests waiting (target 16, pass 15.0)",
-                     mean, watch.backlog_cycles));
+      note($sformatf("FIGURE inflight %0.1f (%0.3f) bucket reads open on average over %0d cycles with digests waiting for a read (target 16)",
+                     mean, mean, watch.backlog_cycles));
       if (env.counters[SD_CNT_CHAIN_READS] * 2 < env.counters[SD_CNT_BUCKET_READS])
         fail("fewer than half of the bucket reads followed a chain");
       if (watch.backlog_cycles < 10000)
         fail($sformatf("only %0d cycles with digests waiting at the index", watch.backlog_cycles));
-      if (mean < 15.0) fail($sformatf("%0.3f bucket reads open while digests wait, target 16", mean));
+      if ($sformatf("%0.1f", mean) != "16.0")
+        fail($sformatf("%0.3f bucket reads open while digests wait, target 16", mean));
       env.end_test();
     endtask
 
@@ -1006,7 +1009,8 @@ module sd_perf_probe;
             sd_tb_top.tb.s_axis_tvalid && !sd_tb_top.tb.s_axis_tready, sd_tb_top.tb.s_axis_tid,
             sd_tb_top.tb.s_axis_tkeep, sd_tb_top.tb.s_axis_tlast,
             sd_tb_top.tb.m_axis_tvalid && sd_tb_top.tb.m_axis_tready, sd_tb_top.tb.m_axis_tdata,
-            sd_tb_top.tb.m_axis_tlast);
+            sd_tb_top.tb.m_axis_tlast,
+            |(sd_tb_top.dut.u_index.probe_read_request & ~sd_tb_top.dut.u_index.read_issue));
     end
   end
 
