@@ -24,7 +24,7 @@ MODEL_LIBS := -lcrypto
 TESTS :=
 UNIT_TESTS :=
 
-.PHONY: all lint elab test test-model test-unit test-top synth model perf mutants clean
+.PHONY: all lint elab test test-model test-unit test-top synth synth-units model perf mutants clean
 all: lint elab test
 
 # lint: Verilator -Wall and slang on each shipped build. Unused parameters are
@@ -71,8 +71,19 @@ test-unit: $(UNIT_TESTS)
 
 test-top: $(TESTS)
 
+# synth: the stock flow on each build in turn, one at a time to bound memory.
+# synth-units keeps the units of sd_top as modules to count their cells.
+SD_BUILD ?= $(BUILDS)
+
 synth:
-	bash syn/synth.sh $(BUILD)/synth
+	@status=0; for b in $(SD_BUILD); do \
+	  bash syn/synth.sh $(BUILD)/synth/$$b $$b flat || status=1; \
+	done; exit $$status
+
+synth-units:
+	@status=0; for b in $(SD_BUILD); do \
+	  bash syn/synth.sh $(BUILD)/synth_units/$$b $$b units || status=1; \
+	done; exit $$status
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi

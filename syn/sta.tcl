@@ -18,3 +18,5 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -field
 report_worst_slack -max -digits 1
 report_tns -digits 1
 puts "cells [llength [get_cells -hierarchical *]]"
+puts "flops [llength [get_cells -hierarchical -filter {ref_name =~ *DFF*}]]"
+puts "macros [llength [get_cells -hierarchical -filter {ref_name =~ fake*}]]"
