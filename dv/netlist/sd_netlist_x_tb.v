@@ -194,6 +194,14 @@ module sd_netlist_x_tb;
     // Reset leaves X behind it, so the first edge is from X to 0.
     rst_n = 1'bx;
     #2;
+    for (bit_index = 0; bit_index < CONTROL_W; bit_index = bit_index + 1) begin
+      if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) begin
+        unknown_samples = unknown_samples + 1;
+      end
+    end
+    $display("netlist_x: %0d of %0d control outputs unknown before reset", unknown_samples,
+             CONTROL_W);
+    unknown_samples = 0;
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     #2;
