@@ -17,7 +17,7 @@ GROUPS = [
 
 
 def base_name(module):
-    return module.lstrip("\\").split("$")[0]
+    return module.split("$")[0]
 
 
 def count(modules, name):
@@ -38,7 +38,11 @@ def count(modules, name):
 
 
 def main():
-    modules = json.load(open(sys.argv[1]))["modules"]
+    # Module names carry the escape of Verilog identifiers, cell types do not.
+    modules = {
+        name.lstrip("\\"): stat
+        for name, stat in json.load(open(sys.argv[1]))["modules"].items()
+    }
     by_base = {}
     for name in modules:
         by_base.setdefault(base_name(name), []).append(name)
