@@ -66,6 +66,7 @@ test-model: $(BUILD)/model/sd_model_selftest
 -include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/netlist/netlist.mk
 
 test-unit: $(UNIT_TESTS)
 

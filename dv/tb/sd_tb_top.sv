@@ -100,6 +100,9 @@ module sd_tb_top;
     join_none
     perf = new(tb);
     ctrl = new(tb);
+`ifdef SD_NETLIST
+    if (perf.has(test)) sd_tb_pkg::fail("performance tests need the internal probe");
+`endif
     if (perf.has(test)) perf.run(test);
     else if (ctrl.has(test)) ctrl.run(test);
     else begin

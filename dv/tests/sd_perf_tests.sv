@@ -871,6 +871,10 @@ package sd_perf_tests_pkg;
 
 endpackage
 
+// The probe reads the SHA-256 bank inside the design, which a netlist does not
+// keep, so a netlist build leaves it out and runs no performance test.
+`ifndef SD_NETLIST
+
 // Samples the slots, the digest handshake and the ports for the tests above
 module sd_perf_probe;
 
@@ -900,3 +904,5 @@ module sd_perf_probe;
 endmodule
 
 bind sd_tb_top sd_perf_probe u_sd_perf_probe ();
+
+`endif

@@ -1,0 +1,75 @@
+# Netlist tests of the synthesized sd_top, outside CI. Run make synth first.
+NETLIST_BUILD ?= rabin
+NETLIST ?= $(BUILD)/synth/$(NETLIST_BUILD)/results/asap7/sd_top_$(NETLIST_BUILD)/base/1_2_yosys.v
+NETLIST_TEST ?= single_random
+NETLIST_TIMEOUT ?= 7200
+NETLIST_DIR := $(BUILD)/netlist_$(NETLIST_BUILD)
+NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_MODELS := $(wildcard dv/netlist/fake*.v)
+NETLIST_DEFINE = SD_BUILD_$(shell echo $(NETLIST_BUILD) | tr a-z A-Z)
+NETLIST_TB_SRCS := $(filter-out dv/sva/%,$(TOP_TB_SRCS))
+
+.PHONY: netlist netlist-x netlist-test netlist-inputs netlist-inputs-cells
+netlist: netlist-x netlist-unit
+
+netlist-inputs-cells:
+	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
+	@ls $(NETLIST_CELL_DIR)/*RVT*.v $(NETLIST_CELL_DIR)/empty.v > /dev/null
+
+netlist-inputs: netlist-inputs-cells
+	@test -s $(NETLIST) || { echo "netlist: $(NETLIST) missing, run make synth"; exit 1; }
+
+# Icarus starts every net and cell at X. The bench checks the control outputs.
+netlist-x: netlist-inputs
+	@mkdir -p $(NETLIST_DIR)
+	/usr/bin/time -v -o $(NETLIST_DIR)/x_compile.time iverilog -g2005 -o $(NETLIST_DIR)/x_sim \
+	  -s sd_netlist_x_tb $(NETLIST) $(NETLIST_CELL_DIR)/*RVT*.v $(NETLIST_CELL_DIR)/empty.v \
+	  $(NETLIST_MODELS) dv/netlist/sd_netlist_x_tb.v
+	dv/bin/run_test.sh netlist_$(NETLIST_BUILD)_x $(NETLIST_TIMEOUT) \
+	  /usr/bin/time -v -o $(NETLIST_DIR)/x_run.time vvp -n $(NETLIST_DIR)/x_sim
+
+# The top-level testbench against the netlist, without the bound checkers
+$(NETLIST_DIR)/obj/Vsd_tb_top: $(BUILD)/top_$(NETLIST_BUILD)/libsd_model.a $(NETLIST) $(NETLIST_TB_SRCS) | netlist-inputs
+	/usr/bin/time -v -o $(NETLIST_DIR)/compile.time $(VERILATOR) $(VSIM_FLAGS) --top-module sd_tb_top \
+	  -Wno-SPECIFYIGN --timescale 1ns/1ps -Idv/tb -Idv/model +define+SD_NETLIST +define+$(NETLIST_DEFINE) \
+	  $(NETLIST) $(NETLIST_CELL_DIR)/*RVT*.v $(NETLIST_CELL_DIR)/empty.v $(NETLIST_MODELS) \
+	  $(NETLIST_TB_SRCS) $(abspath $<) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" -Mdir $(NETLIST_DIR)/obj
+
+netlist-test: $(NETLIST_DIR)/obj/Vsd_tb_top
+	BUILD=$(BUILD) dv/bin/run_test.sh netlist_$(NETLIST_BUILD)_$(NETLIST_TEST) $(NETLIST_TIMEOUT) \
+	  /usr/bin/time -v -o $(NETLIST_DIR)/run.time $< +TEST=$(NETLIST_TEST) \
+	  +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
+
+# A smaller harness: one unit of the make synth-units netlist in place of its
+# RTL, with the rest of the block and every other bound checker in RTL.
+NETLIST_UNIT ?= sd_loop
+NETLIST_UNITS ?= $(BUILD)/synth_units/$(NETLIST_BUILD)/results/asap7/sd_top_$(NETLIST_BUILD)/base/1_2_yosys.v
+NETLIST_UNIT_SVA ?= dv/sva/$(NETLIST_UNIT)_checker.sv
+NETLIST_UNIT_DIR := $(BUILD)/netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)
+
+.PHONY: netlist-unit
+$(NETLIST_UNIT_DIR)/unit.v: $(NETLIST_UNITS)
+	@mkdir -p $(dir $@)
+	awk -v unit=$(NETLIST_UNIT) '$$1 == "module" { name = $$2; sub(/\(.*/, "", name) } \
+	  $$1 == "module" && (name == unit || index(name, "\\" unit "$$sd_top.") == 1) \
+	  { found = 1; on = 1; sub(/^module +[^ (]+ *\(/, "module " unit " (") } \
+	  on { print } on && /^endmodule/ { on = 0 } END { exit !found }' $< > $@ \
+	  || { echo "netlist: no $(NETLIST_UNIT) module in $<"; rm -f $@; exit 1; }
+
+$(NETLIST_UNIT_DIR)/rtl.f: rtl/sd_$(NETLIST_BUILD).f $(wildcard rtl/*/*.f)
+	@mkdir -p $(dir $@)
+	awk '/^-f / { while ((getline line < $$2) > 0) print line; next } { print }' $< \
+	  | grep -v "/$(NETLIST_UNIT)\.v$$" > $@
+
+$(NETLIST_UNIT_DIR)/obj/Vsd_tb_top: $(BUILD)/top_$(NETLIST_BUILD)/libsd_model.a $(NETLIST_UNIT_DIR)/unit.v \
+  $(NETLIST_UNIT_DIR)/rtl.f $(TOP_TB_DEPS) | netlist-inputs-cells
+	/usr/bin/time -v -o $(NETLIST_UNIT_DIR)/compile.time $(VERILATOR) $(VSIM_FLAGS) --top-module sd_tb_top \
+	  -Wno-SPECIFYIGN --timescale 1ns/1ps -Idv/tb -Idv/model +define+SD_NETLIST \
+	  -f $(NETLIST_UNIT_DIR)/rtl.f $(NETLIST_UNIT_DIR)/unit.v $(NETLIST_CELL_DIR)/*RVT*.v \
+	  $(NETLIST_CELL_DIR)/empty.v $(NETLIST_MODELS) $(filter-out $(NETLIST_UNIT_SVA),$(TOP_TB_SRCS)) \
+	  $(abspath $<) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" -Mdir $(NETLIST_UNIT_DIR)/obj
+
+netlist-unit: $(NETLIST_UNIT_DIR)/obj/Vsd_tb_top
+	BUILD=$(BUILD) dv/bin/run_test.sh netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)_$(NETLIST_TEST) $(NETLIST_TIMEOUT) \
+	  /usr/bin/time -v -o $(NETLIST_UNIT_DIR)/run.time $< +TEST=$(NETLIST_TEST) \
+	  +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
