@@ -1,0 +1,252 @@
+Synthesis
+=========
+
+The block is synthesized whole for ASAP7 with the stock OpenROAD flow and timed
+at the slow corner before placement. Both builds are mapped from the same
+configuration, which reads the RTL with the slang frontend and maps the RAM
+wrappers onto the PDK's ``fakeram`` and ``fakeregfile`` macros. The netlist is
+then checked in simulation, from an unknown state through reset in Icarus and
+under a top-level test in Verilator.
+
+Setup
+-----
+
+``make synth`` runs ``syn/synth.sh`` once per build, one build after the other
+(``make synth SD_BUILD=gear`` runs one). The script expands the build's file
+list, defines ``SD_ASAP7_MACROS`` and the build macro, runs the flow up to the
+synthesized netlist (``1_2_yosys.v``) and times that netlist with OpenSTA
+(``syn/sta.tcl``). The settings that matter are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - clock
+     - one clock, 1739 ps (575 MHz)
+   * - input and output delay
+     - 20% of the period, maximum; 0, minimum
+   * - corner
+     - slow (``RVT_SS`` Liberty), macros from their own Liberty files
+   * - operators
+     - ``SYNTH_ARGS = -noabc`` with the flow's Kogge-Stone adder map
+   * - checks
+     - setup on data pins only, ideal clock, no wire load
+
+The reset tree is not built before placement, so recovery and removal checks on
+the asynchronous reset pins are left to the layout run, and ``rst_n`` is a
+false path into the reset synchronizer. The run fails if the netlist is
+missing, if any of the worst slack, total negative slack, cell, flop or macro
+lines cannot be read from the timing report, if the report holds no path, or if
+the worst slack is negative. Its figures go to ``summary_<build>_flat.txt`` in
+the build folder, together with the commit of the sources.
+
+The flow flattens the design, so the whole-design run cannot say where the
+cells sit. ``make synth-units`` therefore runs the same flow a second time with
+``keep_hierarchy`` set on the nine units that ``sd_top`` instantiates
+(``syn/keep_units.tcl``, sourced in the flow's canonicalize step). Everything
+below a unit is flattened into it, as in the whole run. Yosys ``stat`` is then
+taken per module of that netlist and ``syn/units.py`` adds the cells, flops and
+macros of each unit group. The run fails if a unit is missing or if the groups
+do not add up to the whole netlist. Because no logic is optimized across a unit
+boundary, this netlist is slightly larger than the flat one, and the table below
+is meant for the share of each unit, not for the total.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Commit
+     - Worst slack
+     - Total negative slack
+     - Cells
+     - Flops
+     - Macros
+   * - Rabin
+     - 4268c66
+     - +233.8 ps
+     - 0
+     - 457,300
+     - 75,708
+     - 19
+   * - Gear
+     - 4268c66
+     - +113.1 ps
+     - 0
+     - 454,314
+     - 76,042
+     - 26
+
+Figures are from ``make synth``. Cells include the macros. No path fails in
+either build. On a loaded machine the Rabin run took 37 minutes and the Gear run
+49 minutes, nearly all of it in ABC mapping, and each peaked at 1.9 GB of
+memory.
+
+In the Rabin build the worst path starts at the stream register of the first
+staging stage (``u_staging.s1_stream_q``) and ends at a write data pin of a ring
+RAM (``wd_in``). It arrives at 1455 ps of the 1689 ps left after the macro's
+setup time.
+
+In the Gear build the worst path starts at the stream register of the issue
+stage (``u_issue.iss_stream``), which selects the hash that stage 0 takes from
+``lp_out`` for a stream's next beat, and runs through the 64-bit Gear add into
+the hash register after stage 1 (``u_loop.g_stage[1].prev_hash``). It arrives
+at 1607 ps of the 1720 ps available.
+
+Cells per unit
+--------------
+
+The table gives the cells (macros included), flops and RAM macros of each unit
+group in the Rabin build, from ``make synth-units`` at commit 4268c66. Staging
+and dispatch include the block builder and the tag pool, the loop includes its
+byte steps, and registers include the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+   * - ingress
+     - 13,016
+     - 2,225
+     - 1
+   * - issue and context
+     - 12,732
+     - 2,650
+     - 1
+   * - loop
+     - 8,517
+     - 2,224
+     - 0
+   * - staging and dispatch
+     - 84,635
+     - 10,962
+     - 16
+   * - SHA-256 bank
+     - 164,771
+     - 27,798
+     - 0
+   * - index
+     - 105,830
+     - 17,705
+     - 0
+   * - record
+     - 70,873
+     - 11,135
+     - 1
+   * - registers
+     - 6,658
+     - 1,310
+     - 0
+   * - top level and reset synchronizer
+     - 7
+     - 2
+     - 0
+   * - total
+     - 467,039
+     - 76,011
+     - 19
+
+The hierarchy-kept netlist has 2.1% more cells than the flat one (457,300) and
+303 more flops, because constants and unused outputs are no longer propagated
+across unit boundaries. The SHA-256 bank is the largest unit, with over a third of the
+cells and flops, and the staging and dispatch unit holds all sixteen ring
+macros.
+
+The Gear build has not been counted per unit.
+
+Netlist tests
+-------------
+
+``make netlist`` runs two tests on the netlist of ``make synth`` (the Rabin
+build unless ``NETLIST_BUILD=gear``). Both compile the netlist with the
+platform's cell models (``*RVT*.v`` and ``empty.v`` from the ASAP7 standard cell
+folder of the flow) and with our own models of the four RAM macros in
+``dv/netlist``. The macro models follow the Liberty pins of each macro and the
+behaviour of the RTL's own RAM models: read data holds while the macro is not
+enabled, is undefined after a write and, in the 1R1W register file, is
+undefined when the row being read is written in the same cycle. An unknown
+enable or address gives unknown read data and spoils every row it may have
+written.
+
+``make netlist-x`` starts the netlist in Icarus with every net and cell state
+unknown and no random initial values. The bench holds every input quiet
+(valid and ready low, data zero, no APB select), drives ``rst_n`` from unknown
+to low for eight cycles and releases it. Starting three cycles after the
+release, when the synchronized reset has risen, it samples ten control outputs
+at every falling clock edge for 600 cycles and fails on any X or Z:
+``s_axis_tready``, ``m_axis_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready``, ``pready``, ``pslverr``
+and ``irq``.
+
+``make netlist-test`` compiles the top-level testbench and the reference
+model in Verilator against the whole netlist instead of ``rtl/`` and runs one
+test (``single_random`` unless ``NETLIST_TEST`` names another). The bound
+checkers of ``dv/sva`` are left out, because they bind to RTL modules that the
+netlist no longer has. The define ``SD_NETLIST`` removes the probe of the
+performance tests, which reads signals inside the SHA-256 bank, so a
+performance test fails at once on a netlist. The netlist starts from random
+state (``--x-initial unique`` and ``+verilator+rand+reset+2``), as the RTL
+tests do.
+
+The whole netlist is too large for Verilator on this machine, so ``make
+netlist`` runs ``make netlist-unit`` instead. It takes one unit
+(``NETLIST_UNIT``, ``sd_loop`` by default) from the netlist of ``make
+synth-units``, puts it in place of that unit's RTL and runs the same test with
+the rest of the block and every other bound checker in RTL.
+
+Outcome
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Outcome
+     - Compile
+     - Run
+   * - ``make netlist-x``
+     - Rabin
+     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
+     - 1.2 min, 5.2 GB
+     - 3.9 min, 1.8 GB
+   * - ``make netlist-x``
+     - Gear
+     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
+     - 1.3 min, 5.1 GB
+     - 4.7 min, 1.8 GB
+   * - ``make netlist-test``
+     - Rabin
+     - not run, Verilator stopped after 38 minutes
+     - more than 38 min, 4.9 GB
+     -
+   * - ``make netlist-unit``
+     - Rabin, ``sd_loop``
+     - fails, see below
+     - 8.5 min, 0.9 GB
+     - fails at cycle 341
+
+All runs are on the netlists of commit 4268c66. In the whole-netlist Verilator
+build, Verilator itself was still elaborating after 38 minutes of wall time
+(30 minutes of CPU time) at 4.9 GB, and no C++ had been written, so the build
+was stopped. The C++ compile of the 457,300 cells would have followed. The
+Gear netlist was not tried in Verilator.
+
+The ``sd_loop`` harness fails: in cycle 341, within the first beats of the
+test, the staging checker reports that the stream's write pointer passed its
+reservation. We traced
+the cause to the simulator, not the design. A random-stimulus comparison of the
+loop netlist against the loop RTL, run by hand with both in one bench, differs
+from the first beats in Verilator 5.052, while in Icarus the same bench and
+netlist stay in step with the RTL over 3,000 cycles (1,478 beats and 236 cuts).
+We have not found which construct of the cell models (UDP tables, or the
+delayed signals of the timing checks) Verilator mishandles. The test is listed
+in the known failures. A
+top-level test on a netlist therefore needs either a simulator that runs both
+the cell models and the testbench, or cell models written for Verilator.
