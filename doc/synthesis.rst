@@ -100,42 +100,66 @@ Cells per unit
 --------------
 
 The table gives the cells (macros included), flops and RAM macros of each unit
-group in the Rabin build, from ``make synth-units`` at commit 4268c66. Staging
-and dispatch include the block builder and the tag pool, the loop includes its
+group, from ``make synth-units`` on the sources of commit 4268c66. Staging and
+dispatch include the block builder and the tag pool, the loop includes its
 byte steps, and registers include the counters.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Flops
-     - Macros
+     - Rabin cells
+     - Rabin flops
+     - Rabin macros
+     - Gear cells
+     - Gear flops
+     - Gear macros
    * - ingress
      - 13,016
+     - 2,225
+     - 1
+     - 13,184
      - 2,225
      - 1
    * - issue and context
      - 12,732
      - 2,650
      - 1
+     - 12,284
+     - 2,515
+     - 0
    * - loop
      - 8,517
      - 2,224
      - 0
+     - 10,161
+     - 2,586
+     - 8
    * - staging and dispatch
      - 84,635
+     - 10,962
+     - 16
+     - 84,315
      - 10,962
      - 16
    * - SHA-256 bank
      - 164,771
      - 27,798
      - 0
+     - 164,556
+     - 27,798
+     - 0
    * - index
      - 105,830
      - 17,705
      - 0
+     - 106,043
+     - 17,705
+     - 0
    * - record
+     - 70,873
+     - 11,135
+     - 1
      - 70,873
      - 11,135
      - 1
@@ -143,7 +167,13 @@ byte steps, and registers include the counters.
      - 6,658
      - 1,310
      - 0
+     - 7,071
+     - 1,426
+     - 0
    * - top level and reset synchronizer
+     - 7
+     - 2
+     - 0
      - 7
      - 2
      - 0
@@ -151,14 +181,18 @@ byte steps, and registers include the counters.
      - 467,039
      - 76,011
      - 19
+     - 468,494
+     - 76,354
+     - 26
 
-The hierarchy-kept netlist has 2.1% more cells than the flat one (457,300) and
-303 more flops, because constants and unused outputs are no longer propagated
-across unit boundaries. The SHA-256 bank is the largest unit, with over a third of the
-cells and flops, and the staging and dispatch unit holds all sixteen ring
-macros.
-
-The Gear build has not been counted per unit.
+The hierarchy-kept netlists have 2.1% (Rabin) and 3.1% (Gear) more cells than
+the flat ones, and about 300 more flops, because constants and unused outputs
+are no longer propagated across unit boundaries. The SHA-256 bank is the
+largest unit, with over a third of the cells and flops, and the staging and
+dispatch unit holds all sixteen ring macros. The builds differ in the loop,
+which holds the eight Gear table copies in the Gear build, in the context,
+which holds the Rabin history macro in the Rabin build, and in the registers,
+which have the write path of the Gear table in the Gear build. Each run took about 30 minutes.
 
 Netlist tests
 -------------
