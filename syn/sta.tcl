@@ -3,7 +3,7 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 foreach lib [glob $platform/lib/NLDM/*RVT_SS*nldm*.lib*] {
   read_liberty $lib
 }
-foreach macro {fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64} {
+foreach macro {fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 read_verilog $::env(SD_NETLIST)
