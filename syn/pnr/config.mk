@@ -1,0 +1,48 @@
+# OpenROAD flow configuration for one unit of Stord-CDC on ASAP7
+#
+# The unit is chosen on the make command line (syn/pnr/run.sh sets these):
+#   SD_ROOT          checkout being laid out
+#   SD_FILE_LIST     expanded file list of the build, one path a line
+#   SD_UNIT          top module of the run
+#   SD_RUN           run name, used as the flow's design nickname
+#   SD_BUILD_DEFINE  SD_BUILD_RABIN or SD_BUILD_GEAR
+#   SD_UTIL          core utilization in percent (default 40)
+export PLATFORM = asap7
+export DESIGN_NAME = $(SD_UNIT)
+export DESIGN_NICKNAME = $(SD_RUN)
+
+export VERILOG_FILES = $(shell cat $(SD_FILE_LIST))
+export VERILOG_INCLUDE_DIRS = $(SD_ROOT)/rtl/include
+export VERILOG_DEFINES = -D SD_ASAP7_MACROS -D $(SD_BUILD_DEFINE)
+export SDC_FILE = $(SD_ROOT)/syn/pnr/constraint.sdc
+
+# Without -noabc the flow maps adders to ripple chains.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# RAM macros behind sd_ram_1p and sd_ram_1r1w
+export ASAP7_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+	$(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+	$(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(ASAP7_LIB_DIR)/fakeram_256x128.lib \
+	$(ASAP7_LIB_DIR)/fakeram_256x64.lib \
+	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib \
+	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner drives synthesis and repair, both corners are signed off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = $(or $(SD_UTIL),40)
+export PLACE_DENSITY = 0.5
+export MACRO_PLACE_HALO = 2 2
+
+# Last-gasp repair is skipped for run time. Units that miss are fixed in RTL.
+export SKIP_LAST_GASP = 1

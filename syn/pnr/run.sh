@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Lay out the units of Stord-CDC with the stock flow and check the results.
+# usage: syn/pnr/run.sh [-s] OUTDIR [RUN...]   (-s stops after synthesis)
+set -euo pipefail
+stop=finish
+if [ "${1:-}" = "-s" ]; then
+  stop=synth
+  shift
+fi
+out=$(realpath -m "${1:?usage: run.sh [-s] OUTDIR [RUN...]}")
+shift
+root=$(realpath "$(dirname "$0")/../..")
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+
+# run   top module       build  util
+runs="
+loop_rabin     sd_loop             rabin  40
+loop_gear      sd_loop             gear   40
+sha_engine     sd_sha_engine       rabin  40
+"
+
+names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
+commit=$(git -C "$root" rev-parse --short HEAD)
+
+# expand a build's file list into paths
+expand() {
+  while read -r line; do
+    case $line in
+      -f\ *) expand < "$root/${line#-f }" ;;
+      +*|'') ;;
+      *) echo "$root/$line" ;;
+    esac
+  done
+}
+
+export TMPDIR=/tmp
+dirs=()
+for name in $names; do
+  read -r _ unit build util < <(echo "$runs" | awk -v n="$name" '$1 == n')
+  [ -n "${unit:-}" ] || { echo "pnr: unknown run $name"; exit 1; }
+  dir=$out/$name
+  mkdir -p "$dir"
+  expand < "$root/rtl/sd_$build.f" > "$dir/files.txt"
+  ls "$root"/syn/pnr/*.v >> "$dir/files.txt" 2>/dev/null || true
+  echo "$commit" > "$dir/commit.txt"
+  define=SD_BUILD_$(echo "$build" | tr a-z A-Z)
+  echo "pnr: $name ($unit, $build build, commit $commit)"
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
+    SD_BUILD_DEFINE="$define" SD_UTIL="$util" WORK_HOME="$dir" \
+    NUM_CORES="${NUM_CORES:-4}" "$stop" > "$dir/flow.log" 2>&1 \
+    || echo "pnr: $name: flow failed, see $dir/flow.log"
+  dirs+=("$dir")
+done
+
+[ "$stop" = finish ] || exit 0
+python3 "$root/syn/pnr/check.py" "${dirs[@]}"
