@@ -46,3 +46,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # Last-gasp repair is skipped for run time. Units that miss are fixed in RTL.
 export SKIP_LAST_GASP = 1
+
+# per-corner slack and unrouted nets for check.py
+export POST_FINAL_REPORT_TCL = $(SD_ROOT)/syn/pnr/signoff.tcl
