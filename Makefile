@@ -77,5 +77,10 @@ synth:
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 
+# unit layouts on ASAP7, hours long, so not part of CI
+.PHONY: pnr
+pnr:
+	bash syn/pnr/run.sh $(BUILD)/pnr
+
 clean:
 	rm -rf $(BUILD)

@@ -17,6 +17,7 @@ runs="
 loop_rabin     sd_loop             rabin  40
 loop_gear      sd_loop             gear   40
 sha_engine     sd_sha_engine       rabin  40
+front          sd_pnr_front        rabin  40
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
