@@ -7,12 +7,13 @@
 #   SD_RUN           run name, used as the flow's design nickname
 #   SD_BUILD_DEFINE  SD_BUILD_RABIN or SD_BUILD_GEAR
 #   SD_UTIL          core utilization in percent (default 40)
+#   SD_PARAMS_DIR    folder with the run's sd_params.vh, searched first
 export PLATFORM = asap7
 export DESIGN_NAME = $(SD_UNIT)
 export DESIGN_NICKNAME = $(SD_RUN)
 
 export VERILOG_FILES = $(shell cat $(SD_FILE_LIST))
-export VERILOG_INCLUDE_DIRS = $(SD_ROOT)/rtl/include
+export VERILOG_INCLUDE_DIRS = $(SD_PARAMS_DIR) $(SD_ROOT)/rtl/include
 export VERILOG_DEFINES = -D SD_ASAP7_MACROS -D $(SD_BUILD_DEFINE)
 export SDC_FILE = $(SD_ROOT)/syn/pnr/constraint.sdc
 

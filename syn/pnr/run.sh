@@ -12,12 +12,14 @@ shift
 root=$(realpath "$(dirname "$0")/../..")
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
-# run   top module       build  util
+# Sizes are localparams of sd_params.vh, so a reduced run gets its own copy of
+# that file with the listed values changed, ahead of rtl/include.
+# run          top module          build  util  sizes
 runs="
-loop_rabin     sd_loop             rabin  40
-loop_gear      sd_loop             gear   40
-sha_engine     sd_sha_engine       rabin  40
-front          sd_pnr_front        rabin  40
+loop_rabin     sd_loop             rabin  40    -
+loop_gear      sd_loop             gear   40    -
+sha_engine     sd_sha_engine       rabin  40    -
+front          sd_pnr_front        rabin  40    -
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
@@ -37,18 +39,27 @@ expand() {
 export TMPDIR=/tmp
 dirs=()
 for name in $names; do
-  read -r _ unit build util < <(echo "$runs" | awk -v n="$name" '$1 == n')
+  read -r _ unit build util sizes < <(echo "$runs" | awk -v n="$name" '$1 == n')
   [ -n "${unit:-}" ] || { echo "pnr: unknown run $name"; exit 1; }
   dir=$out/$name
   mkdir -p "$dir"
   expand < "$root/rtl/sd_$build.f" > "$dir/files.txt"
   ls "$root"/syn/pnr/*.v >> "$dir/files.txt" 2>/dev/null || true
   echo "$commit" > "$dir/commit.txt"
+  mkdir -p "$dir/include"
+  cp "$root/rtl/include/sd_params.vh" "$dir/include/"
+  for size in ${sizes//,/ }; do
+    [ "$size" = - ] && continue
+    grep -q "localparam integer ${size%=*} = " "$dir/include/sd_params.vh" \
+      || { echo "pnr: $name: no localparam ${size%=*}"; exit 1; }
+    sed -i "s/localparam integer ${size%=*} = .*;/localparam integer ${size%=*} = ${size#*=};/" \
+      "$dir/include/sd_params.vh"
+  done
   define=SD_BUILD_$(echo "$build" | tr a-z A-Z)
-  echo "pnr: $name ($unit, $build build, commit $commit)"
+  echo "pnr: $name ($unit, $build build, sizes $sizes, commit $commit)"
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
-    SD_BUILD_DEFINE="$define" SD_UTIL="$util" WORK_HOME="$dir" \
+    SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
     NUM_CORES="${NUM_CORES:-4}" "$stop" > "$dir/flow.log" 2>&1 \
     || echo "pnr: $name: flow failed, see $dir/flow.log"
   dirs+=("$dir")
