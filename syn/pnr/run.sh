@@ -20,6 +20,11 @@ loop_rabin     sd_loop             rabin  40    -
 loop_gear      sd_loop             gear   40    -
 sha_engine     sd_sha_engine       rabin  40    -
 front          sd_pnr_front        rabin  40    -
+regs           sd_regs             gear   40    -
+sha_bank       sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
+index          sd_index            rabin  40    SD_PROBE_ENTRIES=2,SD_WB_ENTRIES=2
+record         sd_record           rabin  40    SD_NUM_TAGS=16
+staging        sd_staging          rabin  40    SD_NUM_TAGS=16
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
