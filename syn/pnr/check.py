@@ -8,7 +8,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
 CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
-SLACK = re.compile(r"^(WC|BC) (setup|hold) (-?[\d.]+) \S+$")
+SLACK = re.compile(r"^(WC|BC) (setup|hold) (-?[\d.]+)\s+\S+$")
 UNROUTED_NET = re.compile(r"^unrouted net \S+$")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
 

@@ -13,8 +13,8 @@ foreach corner $::env(CORNERS) {
       continue
     }
     set worst [lindex $paths 0]
-    puts $summary "$corner $check [sta::format_time [$worst slack] 2] \
-      [get_full_name [$worst pin]]"
+    set slack [sta::format_time [$worst slack] 2]
+    puts $summary "$corner $check $slack [get_full_name [$worst pin]]"
     report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
       -fields {slew cap fanout} >> $::env(REPORTS_DIR)/6_signoff_paths.rpt
   }
