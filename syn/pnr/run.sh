@@ -18,7 +18,6 @@ root=$(realpath "$(dirname "$0")/../..")
 runs="
 loop_rabin     sd_loop             rabin  40    -
 loop_gear      sd_loop             gear   40    -
-sha_engine     sd_sha_engine       rabin  40    -
 front          sd_pnr_front        rabin  40    -
 regs           sd_regs             gear   40    -
 sha_bank       sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
@@ -29,8 +28,9 @@ index_post     sd_index_post       rabin  40    -
 index_free     sd_index_free       rabin  40    -
 index_probe    sd_index_probe      rabin  40    -
 index_wb       sd_index_wb         rabin  40    -
-record         sd_record           rabin  40    SD_NUM_TAGS=16
-staging        sd_staging          rabin  40    SD_NUM_TAGS=16
+record         sd_record           rabin  40    SD_NUM_TAGS=8
+builder        sd_block_builder    rabin  40    -
+staging        sd_staging          rabin  40    SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
