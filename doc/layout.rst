@@ -1,0 +1,342 @@
+Layout
+======
+
+The block is laid out with the stock OpenROAD flow on ASAP7, at 575 MHz
+(1739 ps) on one clock, and signed off at the slow (WC) and fast (BC) corners.
+Whole, the Rabin build synthesizes to about 457,000 cells (``make synth``),
+far past the 40,000 cells that one flow run handles in reasonable time and
+memory. We therefore lay it out unit by unit, and where a unit is still too
+large, at reduced sizes. ``make pnr`` runs every unit of the partition below one after the
+other, with one config and one SDC, and then checks every run.
+
+Partition
+---------
+
+Each run has one top module. Most runs lay out a unit of the RTL unchanged.
+The front end is a small harness under ``syn/pnr`` that wires the reset
+synchronizer, ingress, issue scheduler and context table exactly as
+``sd_top`` does, so the paths between them are timed as in the block.
+
+The sizes of the block (streams, engines, slots, tags, index entries) are
+localparams in the size include, not module parameters. A reduced run
+therefore gets its own copy of that include with the listed values changed,
+placed ahead of ``rtl/include``, and the RTL itself is read unchanged. For
+example the ``sha_bank`` run builds the bank with two engines and four slots
+instead of eight engines and sixteen slots. A reduced run is a layout of the
+same logic at fewer copies and is not a configuration of the product.
+
+The cell counts are those of the flow's own synthesis of each top module, read
+from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
+``make pnr``). Full-size counts of units that exceed the run
+limit are given for reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 24 10 30
+
+   * - Run
+     - Top module
+     - Build
+     - Sizes
+     - Cells
+     - Contains
+   * - ``loop_rabin``
+     - ``sd_loop``
+     - Rabin
+     - full
+     - 8,597
+     - ``sd_loop_stage``, ``sd_rabin_step``
+   * - ``loop_gear``
+     - ``sd_loop``
+     - Gear
+     - full
+     - 10,026
+     - ``sd_loop_stage``, ``sd_gear_step``, eight Gear table macros
+       (``fakeram_256x64``) behind ``sd_ram_1p``
+   * - ``front``
+     - ``sd_pnr_front`` (harness)
+     - Rabin
+     - full
+     - 25,725
+     - ``sd_reset_sync``, ``sd_ingress`` (13,050 alone), ``sd_issue`` (938),
+       ``sd_context`` (11,776), beat queue and history macros
+       (``fakeregfile_128x64``) behind ``sd_ram_1r1w``
+   * - ``regs``
+     - ``sd_regs``
+     - Gear
+     - full
+     - 7,011
+     - ``sd_regs_counter``, Gear table port
+   * - ``sha_bank``
+     - ``sd_sha_bank``
+     - Rabin
+     - 2 engines and 4 slots of 8 and 16
+     - 40,522
+     - two ``sd_sha_engine`` (19,472 each alone) with two ``sd_sha_slot``
+       each
+   * - ``index_match``
+     - ``sd_index_match``
+     - Rabin
+     - full
+     - 16,731
+     - digest compare over all 32 entries
+   * - ``index_rd``
+     - ``sd_index_rd``
+     - Rabin
+     - full
+     - 9,963
+     - ``sd_index_rr``
+   * - ``index_wr``
+     - ``sd_index_wr``
+     - Rabin
+     - full
+     - 9,058
+     - ``sd_index_rr``
+   * - ``index_post``
+     - ``sd_index_post``
+     - Rabin
+     - full
+     - 7,098
+     - waiter links behind ``sd_ram_1r1w``
+   * - ``index_free``
+     - ``sd_index_free``
+     - Rabin
+     - full
+     - 7,378
+     - free list behind ``sd_ram_1r1w``
+   * - ``index_probe``
+     - ``sd_index_probe``
+     - Rabin
+     - full (one entry of 16)
+     - 1,842
+     -
+   * - ``index_wb``
+     - ``sd_index_wb``
+     - Rabin
+     - full (one entry of 16)
+     - 1,466
+     -
+   * - ``record``
+     - ``sd_record``
+     - Rabin
+     - 8 chunk tags of 64
+     - 26,435
+     - ``sd_record_table``, digest table
+   * - ``builder``
+     - ``sd_block_builder``
+     - Rabin
+     - full
+     - 32,384
+     -
+   * - ``staging``
+     - ``sd_staging``
+     - Rabin
+     - 8 chunk tags of 64, 2 slots of 16
+     - 45,665
+     - ``sd_dispatch``, ``sd_tag_pool``, ``sd_block_builder``, sixteen ring
+       macros (``fakeram_256x128``) behind ``sd_ram_1p``
+
+At full size the bank is about 146,000 cells, the index 104,194, the record
+unit 70,540 and staging 84,016. The index cannot be reduced through its
+sizes, because its entry numbers are tied to the 4-bit AXI ID (the posting
+queue needs more than 16 entries in all, and a build with 2 probe and 2
+write-back entries does not elaborate). It is therefore laid out by its
+sub-modules. The block builder alone is 32,384 cells and does not shrink with
+the tags, so ``staging`` stays above the limit even at 8 tags and 2 slots (it
+was 66,825 cells at 16 tags and 52,647 at 16 tags and 4 slots). We keep it,
+because it is the only run that contains ``sd_staging`` and ``sd_dispatch``,
+and lay out the builder once more at full size.
+
+Together the runs contain every module under ``rtl/``. Two pieces of glue are
+laid out only inside the full block. One is ``sd_top`` itself, which is wiring,
+the idle AND and the reset synchronizer, and the synchronizer is laid out in
+``front``. The other is the top of ``sd_index`` (about 1,000 cells of its
+104,194), which wires the entries to the compare, read, write and posting
+logic.
+
+The Gear build differs from the Rabin build only in the loop, the context's
+history and the register file's Gear table port. The loop is therefore laid
+out on both builds, ``regs`` on the Gear build and ``front`` on the Rabin
+build, whose context has the history.
+
+Constraints
+-----------
+
+One SDC serves every run. ``clk`` carries the 1739 ps clock. Every other port
+is timed against a virtual copy of the clock, because the flops on the far
+side of a unit port sit on the same clock tree as the unit's own flops. The
+virtual clock has a source latency of 200 ps, close to the insertion delay
+that CTS builds in a unit (173 to 208 ps at WC in ``sd_loop``). Without it, a
+port path loses the whole insertion delay after CTS, and hold repair fills the
+inputs with delay buffers. In the first Gear loop run that repair ran out of
+buffers and stopped. The latency is a source latency because the flow drops
+the network latency of a virtual clock once clocks are propagated.
+
+Every input and output has a maximum delay of 20% of the period (348 ps),
+which leaves the logic of the neighbouring unit its share, and a minimum delay
+of 5% of the period (87 ps), which stands for the shortest launch from a
+neighbour's flop and makes the port paths count in the hold check at both
+corners.
+
+Inside a unit, ``rst_n`` comes from the flop of the top-level reset
+synchronizer. It is an ordinary synchronous input with the same delays, so
+the recovery and removal checks of every asynchronously reset flop are timed
+with setup and hold. The one timing exception is a false path from
+``rst_async_n``, the synchronizer's own input in the ``front`` harness. That
+input is asynchronous to ``clk`` by definition, and the two synchronizer flops
+resynchronize its release.
+
+Flow settings
+-------------
+
+``syn/pnr/config.mk`` takes the unit, the build and the size include from the
+command line, so every run uses the same settings:
+
+- ``CORNERS = WC BC`` with the NLDM libraries and the RAM macro libraries at
+  both corners, ``CORNER = WC`` for synthesis and repair;
+- slang front end and ``-noabc`` synthesis, so adders are not mapped to ripple
+  chains;
+- core utilization 40% and placement density 0.5, macro halo 2 um;
+- last-gasp timing repair skipped to save run time, because a unit that
+  misses is fixed in the RTL.
+
+After the final report the flow sources ``syn/pnr/signoff.tcl``. It writes the
+worst setup and hold slack of each corner, recovery and removal included,
+with extracted parasitics and propagated clocks, and counts signal nets with
+two or more pins and no wire. The worst path of each check and corner goes to
+a second report for reading.
+
+``syn/pnr/check.py`` then reads the reports of each run and prints one line per
+run. A run fails on a missing report or report section, on any line of the
+sign-off report that it cannot parse, on a router DRC count that differs
+between the route metrics and the DRC report, on a DRC violation, on an
+unrouted net, and on negative setup or hold slack at WC or BC. ``make pnr``
+fails when any run fails. It takes hours and is not part of CI.
+
+Results
+-------
+
+Every run below has the RTL of commit 4268c66. The commit column names the
+checkout that was laid out, which differs only in the files under
+``syn/pnr``. The figures are those printed by ``syn/pnr/check.py`` (``make
+pnr`` runs it on every run). Slack is in picoseconds and includes recovery and
+removal. The run time is the sum of the step times in the flow's logs, on a
+machine of 8 cores shared with other builds at a load of 15 to 25, so it is an
+upper bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 9 8 8 8 8 8 5 7 7 19
+
+   * - Run
+     - Commit
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Minutes
+     - Result
+   * - ``loop_rabin``
+     - 4268c66
+     - 8,597
+     - 494.1
+     - 27.7
+     - 972.8
+     - 28.1
+     - 0
+     - 0
+     - 84
+     - pass, with the earlier SDC (see below)
+   * - ``loop_rabin``, timed again with the final SDC
+     - 4268c66
+     - 8,597
+     - 294.1
+     - 57.1
+     - 772.8
+     - 27.6
+     - 0
+     - 0
+     -
+     - pass
+   * - ``loop_gear``, first attempt
+     - 812794a
+     - 10,026
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 21
+     - stopped in CTS, see below
+   * - ``loop_gear``, second attempt
+     - 32696ff
+     - 10,026
+     - 232.8
+     - 14.4
+     - 773.0
+     - -6.2
+     - -
+     - -
+     -
+     - detailed routing not finished, slack after global routing
+   * - ``regs``
+     - 060f303
+     - 7,011
+     - 529.3
+     - 83.1
+     - 820.8
+     - 12.8
+     - 0
+     - 0
+     - 45
+     - pass
+
+``loop_rabin`` was laid out from a copy of 4268c66 with an earlier draft of
+``config.mk`` and the SDC. The flow settings were the same, but the ports were
+timed against ``core_clock`` itself, with no insertion delay at the far side,
+and the sign-off report was not yet sourced by the flow. We ran
+``syn/pnr/signoff.tcl`` on its routed result afterwards and then timed the same
+routed result again with the final SDC. The port paths lose or gain the 200 ps
+of the virtual clock (the worst WC setup path starts at an input), and every
+check still passes. The layout itself has not been rerun with the final SDC.
+
+The first ``loop_gear`` attempt (checkout 812794a) had the same port
+constraints as the draft. Hold repair after CTS stopped at its buffer limit
+(RSZ-0060) with a worst hold slack of -226.4 ps at WC. The failing paths ran
+from the ``iss_data`` input into the stage 0 data register, which is the
+effect that the virtual clock removes.
+
+The second ``loop_gear`` attempt, with the final SDC, passed CTS with 699
+hold buffers and had not finished detailed routing when these results were
+written. Its figures come from the globally routed result, timed per corner
+with the parasitics that the flow estimates from global routing. Its worst hold path at BC runs from a stage 2 data
+register (``g_stage[2].data_q``) into the address pins of the Gear table macro
+of byte 6. The clock reaches the macro about 94 ps after the launching
+register, and the macro asks for 50 ps of hold, so the path misses by 6.2 ps.
+This is a matter of the clock tree and of hold repair, not of the RTL. If the
+routed result still misses, the next attempt raises ``HOLD_SLACK_MARGIN``,
+so that hold repair keeps headroom at the macro pins.
+
+Not run
+-------
+
+The other runs of the partition were not run, because there was not time
+for them on the shared machine. A flow run of 8,000 to 10,000 cells took 80
+minutes or more there, most of it in detailed routing. They are ``front``,
+``sha_bank``, ``index_match``, ``index_rd``, ``index_wr``, ``index_post``,
+``index_free``, ``index_probe``, ``index_wb``, ``record``, ``builder`` and ``staging``. Their cell
+counts in the partition table come from the flow's synthesis step alone (the
+``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every reduced
+size elaborates and synthesizes, but nothing past synthesis has been measured
+for them. As a first reading of the largest logic, the synthesized netlist of
+one ``sd_sha_engine`` has a worst setup slack of +922 ps at WC before placement,
+with ideal clocks and no wires.
+
+The units whose RTL is still changing are the SHA bank, ingress, staging and
+dispatch, the index in-flight table, the record unit and the register file.
+Every run that contains them must be repeated once those changes land, which
+includes ``regs`` above. The loop runs are not affected.
