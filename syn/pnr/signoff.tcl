@@ -2,6 +2,8 @@
 # The flow sources this after its final report, with the routed design and its
 # extracted parasitics loaded.
 set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set paths_report $::env(REPORTS_DIR)/6_signoff_paths.rpt
+close [open $paths_report w]
 
 # worst setup and hold path per corner, recovery and removal included
 foreach corner $::env(CORNERS) {
@@ -16,7 +18,7 @@ foreach corner $::env(CORNERS) {
     set slack [sta::format_time [$worst slack] 2]
     puts $summary "$corner $check $slack [get_full_name [$worst pin]]"
     report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
-      -fields {slew cap fanout} >> $::env(REPORTS_DIR)/6_signoff_paths.rpt
+      -fields {slew cap fanout} >> $paths_report
   }
 }
 
