@@ -294,6 +294,17 @@ upper bound.
      - 0
      - 45
      - pass
+   * - ``index_probe``
+     - a355d9a
+     - 1,842
+     - 736.2
+     - 84.2
+     - 901.9
+     - 8.6
+     - 0
+     - 0
+     - 12
+     - pass
 
 ``loop_rabin`` was laid out from a copy of 4268c66 with an earlier draft of
 ``config.mk`` and the SDC. The flow settings were the same, but the ports were
@@ -325,10 +336,10 @@ Not run
 -------
 
 The other runs of the partition were not run, because there was not time
-for them on the shared machine. A flow run of 8,000 to 10,000 cells took 80
-minutes or more there, most of it in detailed routing. They are ``front``,
+for them on the shared machine. A flow run of 7,000 to 10,000 cells took 45
+to 85 minutes there, most of it in detailed routing. They are ``front``,
 ``sha_bank``, ``index_match``, ``index_rd``, ``index_wr``, ``index_post``,
-``index_free``, ``index_probe``, ``index_wb``, ``record``, ``builder`` and ``staging``. Their cell
+``index_free``, ``index_wb``, ``record``, ``builder`` and ``staging``. Their cell
 counts in the partition table come from the flow's synthesis step alone (the
 ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every reduced
 size elaborates and synthesizes, but nothing past synthesis has been measured
