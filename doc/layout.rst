@@ -339,15 +339,15 @@ The other runs of the partition were not run, because there was not time
 for them on the shared machine. A flow run of 7,000 to 10,000 cells took 45
 to 85 minutes there, most of it in detailed routing. They are ``front``,
 ``sha_bank``, ``index_match``, ``index_rd``, ``index_wr``, ``index_post``,
-``index_free``, ``index_wb``, ``record``, ``builder`` and ``staging``. Their cell
-counts in the partition table come from the flow's synthesis step alone (the
-``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every reduced
-size elaborates and synthesizes, but nothing past synthesis has been measured
-for them. As a first reading of the largest logic, the synthesized netlist of
+``index_free``, ``index_wb``, ``record``, ``builder`` and ``staging``.
+Their cell counts in the partition table come from the flow's synthesis step
+alone (the ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top
+module and every reduced size elaborates and synthesizes, but nothing past
+synthesis has been measured for them. As a first reading of the largest logic, the synthesized netlist of
 one ``sd_sha_engine`` has a worst setup slack of +922 ps at WC before placement,
 with ideal clocks and no wires.
 
 The units whose RTL is still changing are the SHA bank, ingress, staging and
 dispatch, the index in-flight table, the record unit and the register file.
 Every run that contains them must be repeated once those changes land, which
-includes ``regs`` above. The loop runs are not affected.
+includes ``regs`` and ``index_probe`` above. The loop runs are not affected.
