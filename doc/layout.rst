@@ -1,13 +1,13 @@
 Layout
 ======
 
-The block is laid out with the stock OpenROAD flow on ASAP7, at 575 MHz
-(1739 ps) on one clock, and signed off at the slow (WC) and fast (BC) corners.
-Whole, the Rabin build synthesizes to about 457,000 cells (``make synth``),
-far past the 40,000 cells that one flow run handles in reasonable time and
-memory. We therefore lay it out unit by unit, and where a unit is still too
-large, at reduced sizes. ``make pnr`` runs every unit of the partition below one after the
-other, with one config and one SDC, and then checks every run.
+The block is laid out with the stock OpenROAD flow on ASAP7, at 575 MHz (1739
+ps) on one clock, and signed off at the slow (WC) and fast (BC) corners. Whole,
+the Rabin build synthesizes to about 457,000 cells (``make synth``), far past
+the 40,000 cells that one flow run handles in reasonable time and memory. We
+therefore lay it out unit by unit, and where a unit is still too large, at
+reduced sizes. ``make pnr`` runs every unit of the partition below one after
+the other, with one config and one SDC, and then checks every run.
 
 Partition
 ---------
@@ -321,31 +321,31 @@ constraints as the draft. Hold repair after CTS stopped at its buffer limit
 from the ``iss_data`` input into the stage 0 data register, which is the
 effect that the virtual clock removes.
 
-The second ``loop_gear`` attempt, with the final SDC, passed CTS with 699
-hold buffers and had not finished detailed routing when these results were
-written. Its figures come from the globally routed result, timed per corner
-with the parasitics that the flow estimates from global routing. Its worst hold path at BC runs from a stage 2 data
-register (``g_stage[2].data_q``) into the address pins of the Gear table macro
-of byte 6. The clock reaches the macro about 94 ps after the launching
-register, and the macro asks for 50 ps of hold, so the path misses by 6.2 ps.
-This is a matter of the clock tree and of hold repair, not of the RTL. If the
-routed result still misses, the next attempt raises ``HOLD_SLACK_MARGIN``,
-so that hold repair keeps headroom at the macro pins.
+The second ``loop_gear`` attempt, with the final SDC, passed CTS with 699 hold
+buffers and had not finished detailed routing when these results were written.
+Its figures come from the globally routed result, timed per corner with the
+parasitics that the flow estimates from global routing. Its worst hold path at
+BC runs from a stage 2 data register (``g_stage[2].data_q``) into the address
+pins of the Gear table macro of byte 6. The clock reaches the macro about 94 ps
+after the launching register, and the macro asks for 50 ps of hold, so the path
+misses by 6.2 ps. This is a matter of the clock tree and of hold repair, not of
+the RTL. If the routed result still misses, the next attempt raises
+``HOLD_SLACK_MARGIN``, so that hold repair keeps headroom at the macro pins.
 
 Not run
 -------
 
-The other runs of the partition were not run, because there was not time
-for them on the shared machine. A flow run of 7,000 to 10,000 cells took 45
-to 85 minutes there, most of it in detailed routing. They are ``front``,
+The other runs of the partition were not run, because there was not time for
+them on the shared machine. A flow run of 7,000 to 10,000 cells took 45 to 85
+minutes there, most of it in detailed routing. They are ``front``,
 ``sha_bank``, ``index_match``, ``index_rd``, ``index_wr``, ``index_post``,
-``index_free``, ``index_wb``, ``record``, ``builder`` and ``staging``.
-Their cell counts in the partition table come from the flow's synthesis step
-alone (the ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top
-module and every reduced size elaborates and synthesizes, but nothing past
-synthesis has been measured for them. As a first reading of the largest logic, the synthesized netlist of
-one ``sd_sha_engine`` has a worst setup slack of +922 ps at WC before placement,
-with ideal clocks and no wires.
+``index_free``, ``index_wb``, ``record``, ``builder`` and ``staging``. Their
+cell counts in the partition table come from the flow's synthesis step alone
+(the ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and
+every reduced size elaborates and synthesizes, but nothing past synthesis has
+been measured for them. As a first reading of the largest logic, the
+synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of +922 ps
+at WC before placement, with ideal clocks and no wires.
 
 The units whose RTL is still changing are the SHA bank, ingress, staging and
 dispatch, the index in-flight table, the record unit and the register file.
