@@ -275,14 +275,14 @@ upper bound.
    * - ``loop_gear``, second attempt
      - 32696ff
      - 10,026
-     - 232.8
-     - 14.4
-     - 773.0
-     - -6.2
-     - -
-     - -
-     -
-     - detailed routing not finished, slack after global routing
+     - 234.3
+     - 43.3
+     - 774.9
+     - -1.6
+     - 0
+     - 0
+     - 99
+     - fail, BC hold
    * - ``regs``
      - 060f303
      - 7,011
@@ -305,6 +305,17 @@ upper bound.
      - 0
      - 12
      - pass
+   * - ``index_wb``
+     - 0f7dbe5
+     - 1,466
+     - 785.4
+     - 79.6
+     - 979.4
+     - 9.4
+     - 0
+     - 0
+     - 8
+     - pass
 
 ``loop_rabin`` was laid out from a copy of 4268c66 with an earlier draft of
 ``config.mk`` and the SDC. The flow settings were the same, but the ports were
@@ -322,32 +333,34 @@ from the ``iss_data`` input into the stage 0 data register, which is the
 effect that the virtual clock removes.
 
 The second ``loop_gear`` attempt, with the final SDC, passed CTS with 699 hold
-buffers and had not finished detailed routing when these results were written.
-Its figures come from the globally routed result, timed per corner with the
-parasitics that the flow estimates from global routing. Its worst hold path at
-BC runs from a stage 2 data register (``g_stage[2].data_q``) into the address
-pins of the Gear table macro of byte 6. The clock reaches the macro about 94 ps
-after the launching register, and the macro asks for 50 ps of hold, so the path
-misses by 6.2 ps. This is a matter of the clock tree and of hold repair, not of
-the RTL. If the routed result still misses, the next attempt raises
+buffers and routed without DRC violations, but misses hold at BC by 1.6 ps.
+The failing path runs from a stage 2 data register (``g_stage[2].data_q``)
+into an address pin of the Gear table macro of byte 6. After global routing
+the clock reached that macro about 94 ps after the launching register, and the
+macro asks for 50 ps of hold. Hold repair fixed the path against the
+global-routing estimates, and the extracted wires after detailed routing left
+it 1.6 ps short. This is a matter of the clock
+tree and of hold repair, not of the RTL. The next attempt raises
 ``HOLD_SLACK_MARGIN``, so that hold repair keeps headroom at the macro pins.
+Setup has 234 ps of margin at WC.
 
 Not run
 -------
 
 The other runs of the partition were not run, because there was not time for
-them on the shared machine. A flow run of 7,000 to 10,000 cells took 45 to 85
+them on the shared machine. A flow run of 7,000 to 10,000 cells took 45 to 100
 minutes there, most of it in detailed routing. They are ``front``,
 ``sha_bank``, ``index_match``, ``index_rd``, ``index_wr``, ``index_post``,
-``index_free``, ``index_wb``, ``record``, ``builder`` and ``staging``. Their
-cell counts in the partition table come from the flow's synthesis step alone
-(the ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and
-every reduced size elaborates and synthesizes, but nothing past synthesis has
-been measured for them. As a first reading of the largest logic, the
+``index_free``, ``record``, ``builder`` and ``staging``. Their cell counts in
+the partition table come from the flow's synthesis step alone (the ``-s``
+option of ``syn/pnr/run.sh`` stops there), so every top module and every
+reduced size elaborates and synthesizes, but nothing past synthesis has been
+measured for them. As a first reading of the largest logic, the
 synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of +922 ps
 at WC before placement, with ideal clocks and no wires.
 
 The units whose RTL is still changing are the SHA bank, ingress, staging and
 dispatch, the index in-flight table, the record unit and the register file.
 Every run that contains them must be repeated once those changes land, which
-includes ``regs`` and ``index_probe`` above. The loop runs are not affected.
+includes ``regs``, ``index_probe`` and ``index_wb`` above. The loop runs are
+not affected.
