@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# Lay out the units of Stord-CDC with the stock flow and check the results.
+# usage: syn/pnr/run.sh [-s] OUTDIR [RUN...]   (-s stops after synthesis)
+set -euo pipefail
+stop=finish
+if [ "${1:-}" = "-s" ]; then
+  stop=synth
+  shift
+fi
+out=$(realpath -m "${1:?usage: run.sh [-s] OUTDIR [RUN...]}")
+shift
+root=$(realpath "$(dirname "$0")/../..")
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+
+# Sizes are localparams of sd_params.vh, so a reduced run gets its own copy of
+# that file with the listed values changed, ahead of rtl/include.
+# run          top module          build  util  sizes
+runs="
+loop_rabin     sd_loop             rabin  40    -
+loop_gear      sd_loop             gear   40    -
+front          sd_pnr_front        rabin  40    -
+regs           sd_regs             gear   40    -
+sha_bank       sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
+index_match    sd_index_match      rabin  40    -
+index_rd       sd_index_rd         rabin  40    -
+index_wr       sd_index_wr         rabin  40    -
+index_post     sd_index_post       rabin  40    -
+index_free     sd_index_free       rabin  40    -
+index_probe    sd_index_probe      rabin  40    -
+index_wb       sd_index_wb         rabin  40    -
+record         sd_record           rabin  40    SD_NUM_TAGS=8
+builder        sd_block_builder    rabin  40    -
+staging        sd_staging          rabin  40    SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1
+"
+
+names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
+commit=$(git -C "$root" rev-parse --short HEAD)
+
+# expand a build's file list into paths
+expand() {
+  while read -r line; do
+    case $line in
+      -f\ *) expand < "$root/${line#-f }" ;;
+      +*|'') ;;
+      *) echo "$root/$line" ;;
+    esac
+  done
+}
+
+export TMPDIR=/tmp
+dirs=()
+for name in $names; do
+  read -r _ unit build util sizes < <(echo "$runs" | awk -v n="$name" '$1 == n')
+  [ -n "${unit:-}" ] || { echo "pnr: unknown run $name"; exit 1; }
+  dir=$out/$name
+  mkdir -p "$dir"
+  expand < "$root/rtl/sd_$build.f" > "$dir/files.txt"
+  ls "$root"/syn/pnr/*.v >> "$dir/files.txt" 2>/dev/null || true
+  echo "$commit" > "$dir/commit.txt"
+  mkdir -p "$dir/include"
+  cp "$root/rtl/include/sd_params.vh" "$dir/include/"
+  for size in ${sizes//,/ }; do
+    [ "$size" = - ] && continue
+    grep -q "localparam integer ${size%=*} = " "$dir/include/sd_params.vh" \
+      || { echo "pnr: $name: no localparam ${size%=*}"; exit 1; }
+    sed -i "s/localparam integer ${size%=*} = .*;/localparam integer ${size%=*} = ${size#*=};/" \
+      "$dir/include/sd_params.vh"
+  done
+  define=SD_BUILD_$(echo "$build" | tr a-z A-Z)
+  echo "pnr: $name ($unit, $build build, sizes $sizes, commit $commit)"
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
+    SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
+    NUM_CORES="${NUM_CORES:-4}" "$stop" > "$dir/flow.log" 2>&1 \
+    || echo "pnr: $name: flow failed, see $dir/flow.log"
+  dirs+=("$dir")
+done
+
+[ "$stop" = finish ] || exit 0
+python3 "$root/syn/pnr/check.py" "${dirs[@]}"
