@@ -27,11 +27,13 @@ export ASAP7_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
 	$(PLATFORM_DIR)/lef/fakeram_256x64.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(ASAP7_LIB_DIR)/fakeram_256x128.lib \
 	$(ASAP7_LIB_DIR)/fakeram_256x64.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib \
-	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib \
+	$(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow corner drives synthesis and repair, both corners are signed off
