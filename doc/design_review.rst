@@ -123,7 +123,9 @@ case, and says so where none does yet.
      - serious if synthesis confirms
      - The table address is issued two stages ahead and the word is registered
        before the add.
-     - make synth (no loop stage among the failing paths) and a synthesis of sd_loop alone, Gear stage add 1109 ps of the 1739 ps period
+     - make synth of the Gear build: its worst path runs through the Gear add
+       into the stage 1 hash register with +113.1 ps of slack at the slow
+       corner; make pnr run loop_gear: +234.3 ps setup at WC after layout
    * - R13
      - Random data mostly misses. Entries held through their write response
        keep only 8 to 12 reads outstanding.
