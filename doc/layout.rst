@@ -196,7 +196,10 @@ command line, so every run uses the same settings:
   both corners, ``CORNER = WC`` for synthesis and repair;
 - slang front end and ``-noabc`` synthesis, so adders are not mapped to ripple
   chains;
-- core utilization 40% and placement density 0.5, macro halo 2 um;
+- core utilization 40% and placement density 0.5, macro halo 2 um, except
+  that the index sub-modules ``sd_index_rd``, ``sd_index_wr`` and
+  ``sd_index_post`` get 4%, 3% and 15%, because their thousands of ports need
+  that much die edge (the I/O placer refused 40% with PPL-0024);
 - last-gasp timing repair skipped to save run time, because a unit that
   misses is fixed in the RTL.
 

@@ -22,9 +22,9 @@ front          sd_pnr_front        rabin  40    -
 regs           sd_regs             gear   40    -
 sha_bank       sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
 index_match    sd_index_match      rabin  40    -
-index_rd       sd_index_rd         rabin  40    -
-index_wr       sd_index_wr         rabin  40    -
-index_post     sd_index_post       rabin  40    -
+index_rd       sd_index_rd         rabin  4     -
+index_wr       sd_index_wr         rabin  3     -
+index_post     sd_index_post       rabin  15    -
 index_free     sd_index_free       rabin  40    -
 index_probe    sd_index_probe      rabin  40    -
 index_wb       sd_index_wb         rabin  40    -
