@@ -234,6 +234,31 @@ netlist`` runs ``make netlist-unit`` instead. It takes one unit
 synth-units``, puts it in place of that unit's RTL and runs the same test with
 the rest of the block and every other bound checker in RTL.
 
+Verilator 5.052 cannot run the platform's flop models correctly. They are
+built on sequential UDP tables (``altos_dff`` and its relatives), and Verilator
+turns every row of such a table into a blocking assignment in one block that
+runs on the clock edge. The rows of all flops on that clock are merged and
+ordered freely, so a flop whose input comes from another flop, directly or
+through gates, can read that flop's new output instead of the old one. A
+four-flop bench shows it: with the check at the falling edge, Icarus has no
+mismatch in 200 cycles, while in Verilator the ``DFFASRHQNx1`` at the end of
+the chain takes the new output of the ``DFFHQx4`` before it in 55 of them.
+Whether a given pair races depends on the order Verilator picks, which is why
+the loop netlist leaves the RTL's path within a few beats in Verilator and not
+in Icarus. We found no Verilator option that changes this.
+
+``make netlist-unit NETLIST_CELLS=liberty`` therefore simulates the unit with
+cell functions taken from the Liberty instead of the cell models. Yosys reads
+the slow-corner RVT Liberty files that static timing also reads, reads the
+unit's netlist with the RAM macros as black boxes, flattens every cell into
+its function and writes a plain netlist, in which each flop is an ``always``
+block with nonblocking assignments (``dv/netlist/liberty_cells.tcl``). The
+macros are still simulated with our models from ``dv/netlist``. This checks
+the logic of the synthesized netlist but not the cell models themselves, and
+timing is ignored in both cases. The test of this variant is named with
+``_liberty`` after the unit (``netlist_rabin_sd_loop_liberty_single_random``),
+and its build goes to a folder of the same suffix.
+
 Outcome
 ~~~~~~~
 
@@ -265,6 +290,11 @@ Outcome
      - fails, see below
      - 8.5 min, 0.9 GB
      - fails at cycle 341
+   * - ``make netlist-unit NETLIST_CELLS=liberty``
+     - Rabin, ``sd_loop``
+     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
+     - 2.2 min, 0.7 GB
+     - 17 s
 
 All runs are on the netlists of commit 4268c66. In the whole-netlist Verilator
 build, Verilator itself was still elaborating after 38 minutes of wall time
@@ -279,8 +309,6 @@ the cause to the simulator, not the design. A random-stimulus comparison of the
 loop netlist against the loop RTL, run by hand with both in one bench, differs
 from the first beats in Verilator 5.052, while in Icarus the same bench and
 netlist stay in step with the RTL over 3,000 cycles (1,478 beats and 236 cuts).
-We have not found which construct of the cell models (UDP tables, or the
-delayed signals of the timing checks) Verilator mishandles. The test is listed
-in the known failures. A
-top-level test on a netlist therefore needs either a simulator that runs both
-the cell models and the testbench, or cell models written for Verilator.
+The cause is the UDP race described above. The test is listed in the known
+failures. With the Liberty cell functions, the same netlist passes the same
+test on the same unit netlist, and seeds 2 and 3 pass as well.

@@ -45,16 +45,29 @@ netlist-test: $(NETLIST_DIR)/obj/Vsd_tb_top
 NETLIST_UNIT ?= sd_loop
 NETLIST_UNITS ?= $(BUILD)/synth_units/$(NETLIST_BUILD)/results/asap7/sd_top_$(NETLIST_BUILD)/base/1_2_yosys.v
 NETLIST_UNIT_SVA ?= dv/sva/$(NETLIST_UNIT)_checker.sv
-NETLIST_UNIT_DIR := $(BUILD)/netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)
+NETLIST_CELLS ?= models
+NETLIST_UNIT_NAME := $(NETLIST_BUILD)_$(NETLIST_UNIT)$(if $(filter liberty,$(NETLIST_CELLS)),_liberty)
+NETLIST_UNIT_DIR := $(BUILD)/netlist_$(NETLIST_UNIT_NAME)
+NETLIST_UNIT_RAW := $(BUILD)/netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)/unit.v
+NETLIST_UNIT_CELLS := $(if $(filter liberty,$(NETLIST_CELLS)),,$(NETLIST_CELL_DIR)/*RVT*.v $(NETLIST_CELL_DIR)/empty.v)
 
 .PHONY: netlist-unit
-$(NETLIST_UNIT_DIR)/unit.v: $(NETLIST_UNITS)
+$(NETLIST_UNIT_RAW): $(NETLIST_UNITS)
 	@mkdir -p $(dir $@)
 	awk -v unit=$(NETLIST_UNIT) '$$1 == "module" { name = $$2; sub(/\(.*/, "", name) } \
 	  $$1 == "module" && (name == unit || index(name, "\\" unit "$$sd_top.") == 1) \
 	  { found = 1; on = 1; sub(/^module +[^ (]+ *\(/, "module " unit " (") } \
 	  on { print } on && /^endmodule/ { on = 0 } END { exit !found }' $< > $@ \
 	  || { echo "netlist: no $(NETLIST_UNIT) module in $<"; rm -f $@; exit 1; }
+
+# Verilator 5.052 turns the rows of a sequential UDP table into blocking
+# assignments in one clocked block, so a flop that reads another flop's output
+# can take the new value. NETLIST_CELLS=liberty simulates the unit with cell
+# functions that yosys takes from the Liberty instead of the UDP models.
+$(BUILD)/netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)_liberty/unit.v: $(NETLIST_UNIT_RAW) dv/netlist/liberty_cells.tcl | netlist-inputs-cells
+	@mkdir -p $(dir $@)
+	NETLIST_IN=$< NETLIST_OUT=$@ NETLIST_TOP=$(NETLIST_UNIT) SD_ROOT=$(CURDIR) \
+	  yosys -q -l $(dir $@)liberty_cells.log -c dv/netlist/liberty_cells.tcl
 
 $(NETLIST_UNIT_DIR)/rtl.f: rtl/sd_$(NETLIST_BUILD).f $(wildcard rtl/*/*.f)
 	@mkdir -p $(dir $@)
@@ -65,11 +78,11 @@ $(NETLIST_UNIT_DIR)/obj/Vsd_tb_top: $(BUILD)/top_$(NETLIST_BUILD)/libsd_model.a 
   $(NETLIST_UNIT_DIR)/rtl.f $(TOP_TB_DEPS) | netlist-inputs-cells
 	/usr/bin/time -v -o $(NETLIST_UNIT_DIR)/compile.time $(VERILATOR) $(VSIM_FLAGS) --top-module sd_tb_top \
 	  -Wno-SPECIFYIGN --timescale 1ns/1ps -Idv/tb -Idv/model +define+SD_NETLIST \
-	  -f $(NETLIST_UNIT_DIR)/rtl.f $(NETLIST_UNIT_DIR)/unit.v $(NETLIST_CELL_DIR)/*RVT*.v \
-	  $(NETLIST_CELL_DIR)/empty.v $(NETLIST_MODELS) $(filter-out $(NETLIST_UNIT_SVA),$(TOP_TB_SRCS)) \
+	  -f $(NETLIST_UNIT_DIR)/rtl.f $(NETLIST_UNIT_DIR)/unit.v $(NETLIST_UNIT_CELLS) $(NETLIST_MODELS) \
+	  $(filter-out $(NETLIST_UNIT_SVA),$(TOP_TB_SRCS)) \
 	  $(abspath $<) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" -Mdir $(NETLIST_UNIT_DIR)/obj
 
 netlist-unit: $(NETLIST_UNIT_DIR)/obj/Vsd_tb_top
-	BUILD=$(BUILD) dv/bin/run_test.sh netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)_$(NETLIST_TEST) $(NETLIST_TIMEOUT) \
+	BUILD=$(BUILD) dv/bin/run_test.sh netlist_$(NETLIST_UNIT_NAME)_$(NETLIST_TEST) $(NETLIST_TIMEOUT) \
 	  /usr/bin/time -v -o $(NETLIST_UNIT_DIR)/run.time $< +TEST=$(NETLIST_TEST) \
 	  +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
