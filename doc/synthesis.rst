@@ -295,6 +295,16 @@ Outcome
      - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 2.2 min, 0.7 GB
      - 17 s
+   * - ``make netlist-unit NETLIST_CELLS=liberty``
+     - Rabin, ``sd_index``
+     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
+     - 9.0 min, 1.4 GB
+     - 67 s
+   * - ``make netlist-unit NETLIST_CELLS=liberty``
+     - Rabin, ``sd_record``
+     - not run, the netlist lacks the ``rec_evt_abort_stream`` port of the current RTL
+     - stopped at elaboration
+     -
 
 All runs are on the netlists of commit 4268c66. In the whole-netlist Verilator
 build, Verilator itself was still elaborating after 38 minutes of wall time
