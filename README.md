@@ -122,7 +122,11 @@ picoseconds.
 `make netlist` starts each whole synthesized netlist (commit 4268c66) from X
 in Icarus with the platform's cell models. Every control output is known in
 each of the 600 cycles after the synchronized release, on both builds. The
-top-level test on a netlist does not pass yet (see Known issues).
+top-level test `single_random` passes in Verilator with the synthesized
+netlist of `sd_loop` and, separately, of `sd_index` (from `make synth-units`,
+commit 4268c66) in place of their RTL, with cell functions read from the
+ASAP7 Liberty files (`make netlist-unit NETLIST_CELLS=liberty`,
+`NETLIST_UNIT=sd_loop` or `sd_index`).
 
 ## Known issues
 
@@ -163,11 +167,13 @@ top-level test on a netlist does not pass yet (see Known issues).
 - `make synth` and the netlist tests were run at commit 4268c66, before the
   index read ID pool (24 lookup entries, a new RLAST-to-AR path) and the record
   locator RAM. The whole design has not been synthesized since.
-- No top-level test passes on a netlist. The whole netlist does not finish
-  elaborating in Verilator (stopped after 38 minutes at 4.9 GB), and the unit
-  harness with the loop netlist (`netlist_rabin_sd_loop_single_random`) fails
-  in Verilator 5.052, which does not simulate the ASAP7 cell models as Icarus
-  does.
+- No top-level test has run on the whole netlist. With the platform's cell
+  models it did not finish elaborating in Verilator (stopped after 38 minutes
+  at 4.9 GB), and the Liberty cell functions have not been tried on it. The
+  platform's flop models do not simulate correctly in Verilator 5.052, which
+  runs their sequential UDP tables with blocking assignments, so
+  `netlist_rabin_sd_loop_single_random` fails and is listed, while the same
+  test with Liberty cell functions passes.
 - Planted fault m03 of `doc/mutants.rst` survives and is waived with its
   reason in the same document.
 - The test `abort_full` checks that at least 32 records wait with the input
