@@ -53,7 +53,7 @@
 #define SD_CNT_FREE_EMPTY 11
 
 /* field positions */
-#define SD_ID_VALUE 0x53440100u
+#define SD_ID_VALUE 0x53441000u
 #define SD_ID_BUILD_GEAR 0
 #define SD_CTRL_ENABLE 0
 #define SD_STATUS_IDLE 0

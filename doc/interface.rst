@@ -568,8 +568,9 @@ C header ``sd_regs.h``.
    * - 0x000
      - ID
      - RO
-     - 0x53440100 or 0x53440101
-     - bits 31:8 identify the block, bit 0 is 1 in the Gear build
+     - 0x53441000 or 0x53441001
+     - bits 31:16 identify the block (0x5344), bits 15:12 and 11:8 give the
+       release (1.0 reads 0x10), bit 0 is 1 in the Gear build
    * - 0x004
      - CTRL
      - RW

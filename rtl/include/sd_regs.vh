@@ -48,7 +48,7 @@ localparam integer SD_CNT_ABORTS = 10;
 localparam integer SD_CNT_FREE_EMPTY = 11;
 
 // fields
-localparam [31:0] SD_ID_VALUE = 32'h5344_0100;
+localparam [31:0] SD_ID_VALUE = 32'h5344_1000;
 localparam integer SD_ID_BUILD_GEAR = 0;
 localparam integer SD_CTRL_ENABLE = 0;
 localparam integer SD_STATUS_IDLE = 0;

@@ -363,7 +363,7 @@ module tb_sd_regs;
         return;
       end
       case (addr)
-        A_ID: rdata = 32'h5344_0100 | 32'(GEAR);
+        A_ID: rdata = 32'h5344_1000 | 32'(GEAR);
         A_CTRL: rdata = {31'd0, m_enable};
         A_STATUS: rdata = {seen_open, 14'd0, m_enable, seen_idle && seen_open == 16'd0};
         A_DROP: rdata = {16'd0, seen_drop};
@@ -805,7 +805,7 @@ module tb_sd_regs;
   task automatic test_reset_values();
     bit [31:0] value;
     // every register read once straight after reset
-    rd_expect(A_ID, GEAR ? 32'h5344_0101 : 32'h5344_0100);
+    rd_expect(A_ID, GEAR ? 32'h5344_1001 : 32'h5344_1000);
     rd_expect(A_CTRL, 32'd0);
     rd_expect(A_STATUS, 32'h0000_0001);
     rd_expect(A_IRQ_STATUS, 32'd0);
