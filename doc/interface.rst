@@ -24,7 +24,8 @@ While ``rst_n`` is low and until the synchronized release, ``s_axis_tready``,
 ``pready`` and every valid output (``m_axis_tvalid``, ``m_axi_arvalid``,
 ``m_axi_awvalid``, ``m_axi_wvalid``) are low, and ``m_axi_rready``,
 ``m_axi_bready`` and ``irq`` are low too. No port accepts a transfer while the
-logic behind it is in reset.
+logic behind it is in reset. ``pready``, ``m_axi_rready`` and ``m_axi_bready``
+are registers that rise one cycle after the release, on the third rising edge.
 
 Reset applies to the whole block and its AXI peers together. Every register
 returns to its reset value, every stream is closed, every record and index
@@ -222,7 +223,7 @@ Ports
    * - ``pready``
      - out
      - 1
-     - high in every access phase, low in reset
+     - high in every access phase, low in reset and in the cycle after it
    * - ``pslverr``
      - out
      - 1
@@ -525,20 +526,24 @@ reported NEW exactly once per index, provided no write error occurs.
 Memory transactions
 ~~~~~~~~~~~~~~~~~~~
 
-The index holds up to 24 digests in flight and has up to 16 bucket reads
-outstanding. A bucket read is one burst of 8 beats of 16 bytes. Its ARID is one
-of 16 read IDs and names that read and nothing else. An ID is taken when its
-read is presented on AR and free again when the read's RLAST is accepted, and it
-can be presented with the next read in the following cycle. No two outstanding
-reads carry the same ARID. The reads of one lookup that follows a chain may use
-different IDs. Responses to different IDs may return in any order, and their
-beats may interleave. An insert is one burst of 8 beats with strobes on the
-entry's digest and locator and on the control word. A spill writes the new
-bucket as a burst of 8 beats with all strobes set, and the link as a single beat
-at bucket address + 112 with strobes on bytes 8 to 15 (the control word). AWID
-is the write-back entry (0 to 15). The W beats of a burst are never presented
-before its AW. Every read and write is issued only when its response can be
-accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high outside reset.
+Up to 24 digests are in lookup at a time, and up to 16 more wait for the writes
+of their insert or spill. A digest merged with an equal one takes no place of
+its own. Up to 16 bucket reads and up to 16 writes are outstanding. A bucket
+read is one burst of 8 beats of 16 bytes. Its ARID is one of 16 read IDs and
+names that read and nothing else. An ID is taken when its read is presented on
+AR and free again when the read's RLAST is accepted, and it can be presented
+with the next read in the following cycle. No two outstanding reads carry the
+same ARID. The reads of one lookup that follows a chain may use different IDs.
+Responses to different IDs may return in any order, and their beats may
+interleave. An insert is one burst of 8 beats with strobes on the entry's digest
+and locator and on the control word. A spill writes the new bucket as a burst of
+8 beats with all strobes set, and the link as a single beat at bucket address +
+112 with strobes on bytes 8 to 15 (the control word). AWID is the write-back
+entry (0 to 15), which has one write outstanding at a time, so no two
+outstanding writes carry the same AWID. The W beats of a burst are never
+presented before its AW. Every read and write is issued only when its response
+can be accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high once they
+have risen after reset.
 
 Collisions in flight
 ~~~~~~~~~~~~~~~~~~~~
@@ -726,9 +731,10 @@ flight anywhere in the block: no queued beat, no chunk being hashed, no probe or
 write in the index and no record waiting or being sent.
 
 Range checks apply to the whole 32-bit value written, so 0x00020800 is refused
-by MIN_SIZE. A FREE_PUSH_LO write is never refused, and an address with bits 6:0
-set is refused by the FREE_PUSH_HI write that would push it. GEAR_INDEX wraps
-from 255 to 0 after a GEAR_DATA_HI write.
+by MIN_SIZE. In the other registers, bits that no field uses are ignored on a
+write and read as 0. A FREE_PUSH_LO write is refused only for its ``pstrb``,
+and an address with bits 6:0 set is refused by the FREE_PUSH_HI write that
+would push it. GEAR_INDEX wraps from 255 to 0 after a GEAR_DATA_HI write.
 
 ABORT, RELEASE, IRQ_STATUS, IRQ_ENABLE, FREE_PUSH and the counters work at any
 time. An ABORT write is refused only by ABORT_FULL and by the checks that apply
@@ -910,6 +916,10 @@ Where requests meet
    * - ABORT write and a read of ABORT_FULL
      - a read returns the value in its own access phase; a write accepted in
        an earlier access phase is already included
+   * - ABORT or RELEASE write and a read of DROP
+     - DROP changes three cycles after the write's access phase, so a read in
+       the transfer right behind the write, with no idle cycle between, still
+       returns the old bits, and a read one cycle later returns the new ones
    * - equal digests in flight
      - one memory probe, the others DUPLICATE with its locator; which one is
        NEW is free
