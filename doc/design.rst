@@ -840,8 +840,9 @@ is written at the clock edge. In the next cycle the beat is compared with the
 matching half of that probe's digest (eight 16-bit groups), and a cycle later
 it is handed to the probe with its equal bit. The compare thus runs as beats
 arrive, and bursts of different IDs may interleave. A beat counter per ID gives
-the beat number. ``m_axi_rready`` and ``m_axi_bready`` are high outside reset,
-and any read or write can take its response.
+the beat number. ``m_axi_rready`` and ``m_axi_bready`` are registers that are
+high from the first edge after the synchronized release, and any read or write
+can take its response.
 
 The write port registers one AW at a time, round-robin among write-back entries
 in ISSUE, with AWID equal to the entry. An accepted AW queues its entry for the
@@ -879,7 +880,8 @@ the record unit one per cycle and are always accepted.
 The free list is a FIFO of 32 bucket addresses (41 bits each) with its head in
 flops and one RAM fetch in flight. Write-back entries in POP take the head
 round-robin. An entry that finds the list empty waits, and reports FREE_EMPTY
-once however long it waits. A push from APB and a pop in the same cycle both
+once however long it waits. Reports are taken one per cycle, lowest entry
+first. A push from APB and a pop in the same cycle both
 happen.
 
 Record unit
@@ -909,11 +911,12 @@ each is written or read on more than one port in a cycle, and none is over
    * - digest
      - 64 x 256
      - one-port RAM (``fakeram7_64x256``)
-     - a write when the index accepts the digest, or the read at R+4
+     - a write in the cycle after the index accepts the digest, or the read at
+       R+4
    * - locator
      - 64 x 64
      - 1R1W RAM (``fakeregfile_64x64``)
-     - the write of a result and the read at R+4
+     - the write of a result and the read at R+3
    * - kind, closed, result valid, dropped
      - 64 x 5
      - flops
@@ -936,11 +939,12 @@ each is written or read on more than one port in a cycle, and none is over
      - one write and one read, but the three bits do not fit beside the
        locator in the 64-bit macro word
 
-The locator read is issued at R+4 with the registered pick tag and lands in
-the format registers at the end of that cycle. A chunk record waits until R+5
-for its digest anyway, so the RAM costs no latency. A result is written at
-least two cycles before its tag can be picked, so the read never meets the
-write of the same tag, which the record checker asserts.
+The locator read is issued at R+3 with the registered pick tag, beside the
+table read, and its word lands in the format registers at the end of R+4. A
+chunk record waits until R+5 for its digest anyway, so the RAM costs no
+latency. A result is written at least two cycles before its tag can be picked,
+so the read never meets the write of the same tag, which the record checker
+asserts.
 
 .. list-table:: Record pipeline
    :header-rows: 1
@@ -952,12 +956,13 @@ write of the same tag, which the record checker asserts.
    * - R+1
      - head ready bits computed and registered
    * - R+2
-     - round-robin pick over ready streams, head popped
+     - round-robin pick over ready streams
    * - R+3
-     - table read by tag, a dropped node freed instead
+     - head popped, table read by tag, locator RAM read, a dropped node freed
+       instead
    * - R+4
-     - digest RAM read (a digest write wins and the read waits), locator RAM
-       read
+     - digest RAM read (a digest write wins and the read waits), locator word
+       into the format registers
    * - R+5
      - record formatted into the prep buffer
    * - R+6
@@ -978,9 +983,9 @@ Register file
 each check that depends only on the transfer. The access phase muxes flops onto
 ``prdata`` and adds the live checks (idle for configuration writes, free list
 full for FREE_PUSH_HI) to ``pslverr``. The write lands on the edge that ends the
-access. ``pready`` is a register that is high from the first cycle after reset.
-A transfer whose setup phase fell in reset has a cleared decode and completes
-with PSLVERR.
+access. ``pready`` is a register that rises at the first edge after the
+synchronized release. A transfer whose setup phase fell in reset has a cleared
+decode and completes with PSLVERR.
 
 Each stream has a 3-bit count of ABORT records outstanding. An accepted ABORT
 write adds one for every stream of its mask, and ``rec_evt_abort`` takes one
@@ -995,7 +1000,8 @@ ABORT, RELEASE, LOCATOR_NEXT, FREE_PUSH_HI and GEAR_DATA_HI writes reach the
 units as one-cycle pulses in the cycle after the access phase. For ABORT and
 RELEASE that cycle is the abort cycle of the specification. The units see the
 configuration registers directly. STATUS.IDLE is the registered AND of the idle
-bits of all units and no open stream.
+bits of all units and no open stream, and STATUS.OPEN and DROP are registered
+copies of ``ing_open`` and ``ing_drop``, a cycle behind the ingress.
 
 Each counter is 64 bits with the carry into the high word registered, and the
 high word read includes a pending carry. Reading a LO word captures its HI
