@@ -125,15 +125,20 @@ case, and says so where none does yet.
        before the add.
      - make synth of the Gear build: its worst path runs through the Gear add
        into the stage 1 hash register with +113.1 ps of slack at the slow
-       corner; make pnr run loop_gear: +234.3 ps setup at WC after layout
+       corner; make pnr run loop_gear: +234.3 ps setup at WC after layout (the
+       run misses BC hold by 1.6 ps at a Gear table macro pin, a matter of the
+       clock tree and hold repair that the layout document describes)
    * - R13
      - Random data mostly misses. Entries held through their write response
        keep only 8 to 12 reads outstanding.
      - serious, missed target
-     - Probe entries plus write-back entries that keep the bucket locked
-       and take part in merges (16 in the build, see the covering tests).
-       The build has 24 probe entries that share 16 read IDs (rows L1 to L7).
-     - index unit bench tests index_inflight and index_inflight_miss (reads in flight at 300 cycles with chains, and with all misses); top-level test inflight. All-miss traffic kept only about 8.7 reads in flight with 8 write-back entries, so the block has 16
+     - Probe entries hand misses to write-back entries, which keep the bucket
+       locked and take part in merges. The plan's 8 write-back entries kept
+       only about 8.7 reads in flight with all digests missing, so the block
+       has 16, and its 24 probe entries share 16 read IDs (rows L1 to L7).
+     - index unit bench tests index_inflight and index_inflight_miss (reads in
+       flight at 300 cycles with chains, and with all misses); top-level test
+       inflight
    * - S1
      - The chunking rules are taken from the plan, and the reference model is
        written from the same rules. If the deployed software chunker uses
@@ -195,8 +200,9 @@ case, and says so where none does yet.
      - A stream has at most four ABORT records outstanding. An ABORT write that
        selects a stream with four is refused with PSLVERR and has no effect,
        and ABORT_FULL shows the full streams.
-     - register unit bench test abort_full (refusals, whole-mask refusal, a
-       record leaving in the access phase); top-level test abort_full (sink
+     - register unit benches (make unit-regs-rabin and unit-regs-gear), in
+       their ABORT_FULL part (refusals, whole-mask refusal, a record leaving in
+       the access phase); top-level test abort_full (sink
        stalled, six writes to one stream, masks over all sixteen, every record
        checked after release)
    * - L1
@@ -254,8 +260,8 @@ case, and says so where none does yet.
      - minor
      - The specification gives ARID as a read ID, states that an ID can go out
        in the cycle after its RLAST, that the order in which waiting lookups
-       get IDs is free, and that up to 24 digests are in flight with up to 16
-       bucket reads.
+       get IDs is free, and that up to 24 digests are in lookup with up to 16
+       bucket reads outstanding.
      - specification only
    * - L6
      - The ID owner table was not reset, although it steers R beats.
