@@ -550,7 +550,11 @@ Collisions in flight
 
 A digest that equals one already in flight makes no memory access. It waits for
 the first and reports DUPLICATE with the first one's locator, or the first one's
-error result. Which of two equal digests that arrive together is NEW is free.
+error result. Which of two equal digests that arrive together is NEW is free. A
+digest is in flight until its last bucket read has returned with a hit, an
+error or the chain limit, or until the last write response of its insert or
+spill has returned. An equal digest that arrives after that makes its own
+lookup.
 
 Probes of different digests with the same home bucket run strictly in the
 order the digests reach the index. A later probe of a bucket reads it only after
