@@ -794,7 +794,9 @@ returns. Read LO first, then HI.
    * - 11
      - 0x158
      - FREE_EMPTY, probes that had to wait for the free list, once per probe
-       however long it waits
+       however long it waits. Waiting probes are counted one per cycle, lowest
+       write-back entry first, so a probe whose wait ends before its turn is
+       not counted. The interrupt is raised all the same.
 
 Interrupts
 ~~~~~~~~~~
