@@ -87,7 +87,7 @@ synth-units:
 	done; exit $$status
 
 model:
-	bash dv/murphi/run.sh $(BUILD)/murphi
+	bash dv/murphi/run.sh $(BUILD)/murphi $(JOBS)
 
 # unit layouts on ASAP7, hours long, so not part of CI
 .PHONY: pnr

@@ -3,13 +3,24 @@
 set -euo pipefail
 
 out=${1:-build/murphi}
+jobs=${2:-2}
 here=$(cd "$(dirname "$0")" && pwd)
-limit=300
 
-if ! command -v rumur >/dev/null 2>&1; then
-  echo "model: FAIL rumur not found (Debian package rumur)"
-  exit 1
-fi
+# Five minutes of CPU time per thread is the limit for a model. The wall-clock
+# time-out is three times that, so a loaded machine does not fail a model that
+# fits, while a hung verifier still fails.
+limit=300
+wall_limit=$((3 * limit))
+threads=2
+memory_mib=4096
+
+# rumur is the Debian package rumur
+for tool in rumur cc timeout prlimit; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "model: FAIL $tool not found"
+    exit 1
+  fi
+done
 mkdir -p "$out"
 
 stages2='s/^  COMPARE_STAGES: 1;/  COMPARE_STAGES: 2;/'
@@ -41,9 +52,9 @@ runs=(
 
 # Counterexample runs use one thread, so the search order and the first error are repeatable.
 build() {
-  local name=$1 model=$2 expect=$3
+  local name=$1 model=$2 expect=$3 count=$threads
   shift 3
-  local edits=() flags=()
+  local edits=()
   for expr in "$@"; do
     if sed -e "$expr" "$here/$model" | cmp -s - "$here/$model"; then
       echo "model: FAIL edit '$expr' does not apply to $model"
@@ -57,50 +68,95 @@ build() {
     cp "$here/$model" "$out/$name.m"
   fi
   if [ "$expect" != pass ]; then
-    flags=(--threads 1)
+    count=1
   fi
-  rumur "${flags[@]}" --pack-state off --deadlock-detection stuck -o "$out/$name.c" "$out/$name.m" \
-    > "$out/$name.gen.log" 2>&1
-  cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
+  rm -f "$out/$name"
+  if ! rumur --threads "$count" --pack-state off --deadlock-detection stuck \
+    -o "$out/$name.c" "$out/$name.m" > "$out/$name.gen.log" 2>&1; then
+    echo "model: FAIL rumur did not generate $name, see $out/$name.gen.log"
+    return 1
+  fi
+  if ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread > "$out/$name.cc.log" 2>&1; then
+    echo "model: FAIL $name did not compile, see $out/$name.cc.log"
+    return 1
+  fi
 }
 
 check() {
-  local name=$1 expect=$2 rc=0 start end states
-  start=$(date +%s)
-  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1 || rc=$?
-  end=$(date +%s)
-  states=$(grep -o '[0-9]* states, [0-9]* rules fired' "$out/$name.log" | head -n 1 || true)
+  local name=$1 expect=$2 rc=0 count bound states wall user system per_thread first figures
+  local TIMEFORMAT='%R %U %S'
+
+  # a bounded search is never complete, so it fails
+  count=$(sed -n 's/^enum { THREADS = \([0-9]*\)ul };$/\1/p' "$out/$name.c")
+  bound=$(sed -n 's/^#define BOUND \([0-9]*\)$/\1/p' "$out/$name.c")
+  if [ -z "$count" ] || [ "$bound" != 0 ]; then
+    echo "model: FAIL $name has no thread count or a search bound in $out/$name.c"
+    return 1
+  fi
+
+  { time prlimit --as=$((memory_mib * 1024 * 1024)) timeout "$wall_limit" "$out/$name" \
+    > "$out/$name.log" 2>&1; } 2> "$out/$name.time" || rc=$?
+  # bash puts a line of its own ahead of the figures when a signal ends the run
+  read -r wall user system < <(tail -n 1 "$out/$name.time") || true
+  states=$(sed -n 's/^\t\([0-9]*\) states, [0-9]* rules fired in [0-9]*s\.$/\1/p' "$out/$name.log")
+  if ! [[ "${wall:-} ${user:-} ${system:-}" =~ ^[0-9.]+\ [0-9.]+\ [0-9.]+$ ]]; then
+    echo "model: FAIL $name has no time figures in $out/$name.time"
+    return 1
+  fi
+  per_thread=$(awk -v u="$user" -v s="$system" -v n="$count" 'BEGIN { printf "%.0f", (u + s) / n }')
+  figures="$states states, $count threads, wall $wall s, user $user s, CPU per thread $per_thread s"
   if [ "$rc" -eq 124 ]; then
-    echo "model: FAIL $name did not finish within $limit s"
+    echo "model: FAIL $name did not finish within $wall_limit s of wall time"
+    return 1
+  fi
+  if grep -q 'out of memory' "$out/$name.log"; then
+    echo "model: FAIL $name ran out of its $memory_mib MiB"
+    return 1
+  fi
+  if ! grep -q '^Status:$' "$out/$name.log" || [ -z "$states" ]; then
+    echo "model: FAIL $name stopped (exit $rc) before its summary, see $out/$name.log"
     return 1
   fi
   if [ "$expect" = pass ]; then
-    if [ "$rc" -eq 0 ] && grep -q 'No error found' "$out/$name.log"; then
-      echo "model: PASS $name ($states, $((end - start)) s)"
-      return 0
+    if [ "$rc" -ne 0 ] || ! grep -q '^	No error found\.$' "$out/$name.log"; then
+      echo "model: FAIL $name, see $out/$name.log"
+      grep -m 1 -A 2 'error trace for\|violated\| not hit' "$out/$name.log" || true
+      return 1
     fi
-    echo "model: FAIL $name, see $out/$name.log"
-    grep -m 1 -A 2 'error trace for\|violated' "$out/$name.log" || true
-    return 1
+    if [ "$per_thread" -gt "$limit" ]; then
+      echo "model: FAIL $name took more than $limit s of CPU time per thread ($figures)"
+      return 1
+    fi
+    echo "model: PASS $name ($figures)"
+    return 0
   fi
-  if [ "$rc" -ne 0 ] && grep -q "$expect" "$out/$name.log"; then
-    echo "model: PASS $name finds: $expect ($((end - start)) s)"
+
+  # the first error reported must be the expected property
+  first=$(sed -n '/^The following is the error trace for the error:$/{n;n;p;q}' "$out/$name.log")
+  if [ "$rc" -eq 1 ] && grep -q '^	1 error(s) found\.$' "$out/$name.log" &&
+    [ "$first" = "	invariant \"$expect\" failed" ]; then
+    echo "model: PASS $name finds: $expect ($figures)"
     return 0
   fi
   echo "model: FAIL $name should fail with: $expect, see $out/$name.log"
   return 1
 }
 
-# build everything in parallel, then check one at a time because every checker uses all cores
-pids=()
+# build in parallel, then check one at a time
+failures=0
+running=0
 for run in "${runs[@]}"; do
   IFS='|' read -r -a fields <<< "$run"
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || failures=$((failures + 1))
+    running=$((running - 1))
+  fi
   build "${fields[@]}" &
-  pids+=($!)
+  running=$((running + 1))
 done
-failures=0
-for pid in "${pids[@]}"; do
-  wait "$pid" || failures=$((failures + 1))
+while [ "$running" -gt 0 ]; do
+  wait -n || failures=$((failures + 1))
+  running=$((running - 1))
 done
 if [ "$failures" -ne 0 ]; then
   echo "model: FAIL $failures model(s) did not build"
