@@ -8,8 +8,8 @@ result to its own tag and to each tag merged into it. Mistakes in these rules
 show up as a lost result, a digest reported NEW twice or a broken bucket chain,
 usually only when two requests meet in one cycle. We therefore model-checked the
 protocol with two Murphi models in ``dv/murphi``. ``make model`` runs them with
-rumur (Debian package ``rumur``) outside CI, and fails when rumur is missing,
-when a property fails or when a run does not finish within five minutes.
+rumur (Debian package ``rumur``) outside CI. The runs and their limits are
+listed under Runs below.
 
 The message model checks the protocol between the entries, the AXI memory and
 software. The pipeline model checks the in-flight table cycle by cycle, with a
@@ -221,7 +221,7 @@ with a registered match (equal and tail bits per entry) between the stages.
      - 2, 1, 2
    * - digests arriving
      - 4
-     - 3
+     - 4
      - 3
    * - digests, buckets, entries per bucket, CHAIN_LIMIT
      - as in the message model
@@ -425,7 +425,7 @@ What the models leave out
 
 * Sizes. Two probe entries of 24, one read ID of 16, one or two write-back
   entries of 16, a free list of one of 32, buckets of one or two entries instead
-  of three, and four or five digests in a run.
+  of three, and three to five digests in a run (see Runs cut down).
 * AXI detail. A bucket read is one response rather than eight beats, and the
   compare runs on that response. The two beat stages between RLAST and the
   probe's decision are not modelled, so the decision falls in the cycle that
@@ -447,57 +447,105 @@ Runs
 ----
 
 ``bash dv/murphi/run.sh build/murphi`` (the ``make model`` target) generates
-every variant with rumur, compiles it with ``cc -O2 -mcx16`` and runs it with a
-limit of 300 seconds. The times below are from one run of the target on a
-shared machine at a load average of about 20 on eight cores, so they are upper
-bounds. Most of the time of the pipeline runs goes into the liveness check,
-which runs on one thread.
+every variant with rumur and compiles it with ``cc -O2 -mcx16``, ``JOBS`` at a
+time. It then runs the variants one at a time, each on two threads. A
+counterexample run uses one thread, so its search order and its first error
+repeat. A run fails when:
+
+* rumur, cc, timeout or prlimit is missing, or the variant does not generate or
+  compile;
+* the generated verifier has a search bound, because a bounded search is not
+  complete;
+* a property, a cover, the deadlock check or the liveness check fails, or a
+  counterexample run stops on anything but its own invariant;
+* it takes more than 300 s of CPU time per thread, runs out of its 4 GiB of
+  address space, or has not finished after 900 s of wall time;
+* its log has no summary with a state count, or its time figures are missing.
+
+The limit is set on CPU time because the target runs on a shared machine, where
+the wall time follows the load. The wall-clock time-out only catches a hung
+verifier. Note that the liveness check at the end of a run uses one thread,
+and in the pipeline runs it takes more than half of the time. The user CPU time
+is therefore the safer guide to the time on an idle machine, and every run below
+also stays under five minutes of it.
+
+The figures below are from one run of ``make model`` with ``JOBS=2`` on a shared
+machine at a load average of about 21 on eight cores. The whole target,
+including generation and compilation, took ten minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Compare
+     - Arrivals
      - States
-     - Time (s)
+     - Wall (s)
+     - User CPU (s)
+     - CPU per thread (s)
    * - ``message``
      - 
+     - 5
      - 687,156
-     - 155
+     - 111
+     - 130
+     - 65
    * - ``message_cap2``
      - 
+     - 4
      - 245,082
-     - 55
+     - 37
+     - 43
+     - 22
    * - ``pipeline``
      - one cycle
+     - 4
      - 136,622
-     - 176
+     - 89
+     - 101
+     - 51
    * - ``pipeline_two``
      - two cycles
-     - 26,802
-     - 25
+     - 4
+     - 199,278
+     - 136
+     - 144
+     - 72
    * - ``pipeline_wb2``
      - one cycle
+     - 3
      - 28,006
-     - 44
+     - 25
+     - 26
+     - 13
    * - ``pipeline_two_wb2``
      - two cycles
+     - 3
      - 35,694
-     - 39
+     - 40
+     - 40
+     - 20
 
-The five counterexample runs take under a second each. The whole target,
-including generation and compilation, took about fourteen minutes at that
-load.
+The five counterexample runs take under a second each.
 
-The two-cycle compare with four arrivals was run once by hand and passed, with
-199,278 states in 233 s at a load average of about 16. In ``make model`` at a
-load of about 25 it ran past the 300-second limit, so the target runs it with
-three arrivals. What that leaves out is every case that needs four digests in
-flight with the two-cycle compare, such as a merge, a same-bucket follower and
-a spill all meeting the single read ID. The one-cycle compare still covers
-four arrivals.
+Runs cut down
+~~~~~~~~~~~~~
 
-The pipeline model with two write-back entries and four arrivals was run once
-by hand before read IDs were added, and passed with 340,466 states (one-cycle
-compare) and 468,446 states (two cycles). It has not been run with read IDs
-and is not part of ``make model``.
+The two runs with two write-back entries take three arrivals instead of four.
+``pipeline_wb2`` with four arrivals was run once by hand on two threads at the
+same load. It passed with 249,632 states in 291 s of wall time and 308 s of user
+CPU time (154 s per thread), which is too close to the limit for a target that
+must pass at any load. ``pipeline_two_wb2`` with four arrivals is larger and
+has not been run with read IDs.
+
+With three arrivals these runs leave out every case that needs four digests in
+flight with two write-back entries, such as both write-back entries busy while
+one digest merges and another queues behind its bucket. They still show what
+they are meant to, because what a second write-back entry adds is two writes in
+flight at once and a hand-off while the other write-back entry is busy, and
+three digests reach both. Three arrivals still collide on one bucket (a
+follower and a spill), on one entry (a merge of a repeated digest) and on the
+single read ID. Every cover of the pipeline model
+is reached except the probe waiting for a write-back entry, which cannot happen
+with two write-back entries and two home buckets. The four-arrival cases with
+one write-back entry are covered by ``pipeline`` and ``pipeline_two``.

@@ -40,7 +40,7 @@ runs=(
   "message|index_message.m|pass"
   "message_cap2|index_message.m|pass|s/^  BUCKET_ENTRIES: 1;/  BUCKET_ENTRIES: 2;/|s/^  DIGESTS: 4;/  DIGESTS: 5;/|s/^  ARRIVALS: 5;/  ARRIVALS: 4;/|$no_chain_cover"
   "pipeline|index_pipeline.m|pass"
-  "pipeline_two|index_pipeline.m|pass|$stages2|$arrivals3"
+  "pipeline_two|index_pipeline.m|pass|$stages2"
   "pipeline_wb2|index_pipeline.m|pass|$wb2|$arrivals3|$no_handoff_cover"
   "pipeline_two_wb2|index_pipeline.m|pass|$stages2|$wb2|$arrivals3|$no_handoff_cover"
   "no_retire_mask|index_pipeline.m|hand-off chains are complete and acyclic|$(off RETIRE_MASK)"
