@@ -307,13 +307,15 @@ Counterexamples
 
 Each case below was found by the pipeline model with one bypass rule left out.
 ``make model`` still runs every such variant and expects its counterexample, so
-each rule is shown to be necessary. The cases read as directed tests for the
-index unit bench. Because the exact retire and hand-off cycles depend on the
-RTL, each test sweeps the arrival of the colliding digest over every cycle from
-two cycles before the event's trigger (the last R beat or the B response) to
-eight cycles after it, with a memory of fixed latency. Every test checks that
-each tag gets exactly one result and that the results agree with the reference
-model.
+each rule is shown to be necessary. Every case has its directed test in the
+index unit test ``index_collide`` (``make unit-index``). Because the exact
+retire and hand-off cycles depend on the RTL, the test holds the last R beat or
+the B response of the first digest and releases it at every offset from four
+cycles before to four cycles after presenting the colliding digest, with a
+memory of fixed latency. The bench counts each kind of collision in the cycle
+where it matters (listed with each case below) and fails if one of them never
+happens. Every run checks that each tag gets exactly one result and that the
+results agree with the reference model.
 
 Arrival in the retire cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -328,9 +330,12 @@ merges into an entry that is freed at the end of the cycle, and never gets its
 result. This is finding R8 of the design review, and the rule that fixes it is
 the plan's.
 
-Test: A inserts (NEW). Sweep B (same bucket) and, in a separate run, a copy of
-A around A's B response. B must get its own result after A's, and the copy must
-get DUPLICATE with A's locator.
+Test: ``index_collide``. A inserts (NEW), and B (same bucket) or a copy of A is
+swept around A's B response. B must get its own result after A's, and the copy
+must get DUPLICATE with A's locator. The same sweep runs with A a hit, so that
+a probe entry retires instead of a write-back entry. The bench counts a
+retiring entry that the compare matched, for equal digests and for the same
+bucket, on probe and on write-back entries.
 
 Arrival in the hand-off cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,9 +349,11 @@ the stale bit survives, it gets the result of the next digest that uses entry
 0). A digest of the same bucket that arrives in that cycle loses its follower
 link in the same way and hangs.
 
-Test: A misses and inserts. Sweep a copy of A, and in a separate run digest B of
-the same bucket, around A's last R beat. The copy must get DUPLICATE with A's
-locator. B must read only after A's B response and see A's entry.
+Test: ``index_collide``. A misses and inserts, and a copy of A or digest B of
+the same bucket is swept around A's last R beat. The copy must get DUPLICATE
+with A's locator. B must read only after A's B response and see A's entry. The
+bench counts a merge and a queue-behind into the probe entry that hands off in
+the same cycle.
 
 Retire between the compare stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,7 +365,11 @@ waiters and is freed, while the second stage adds the copy to its waiter set.
 Without ``STAGE2_RETIRE_MASK`` the copy never gets a result. A digest of the
 same bucket would queue behind entry 0 and hang.
 
-Test: as for the retire cycle, with the sweep covering the second compare stage.
+Test: ``index_collide``, the retire sweep above. The RTL compares in two stages
+(A and B), and the counts are taken in stage B, so they show a retire between
+the stages. A second sweep holds A with a merged copy and a follower queued
+behind it, so that the retiring entry also has waiters to drain and a follower
+to release.
 
 Hand-off between the compare stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,7 +380,9 @@ first stage and matches probe entry 0. In cycle N+1 the second stage merges into
 probe entry 0, which is free. Without ``STAGE2_HANDOFF_FORWARD`` the copy is
 lost.
 
-Test: as for the hand-off cycle, with the sweep covering both compare stages.
+Test: ``index_collide``, the hand-off sweep above. The bench counts a stage B
+match on the write-back entry loaded in the cycle before, which is the match
+moved from the probe entry.
 
 Consecutive arrivals
 ~~~~~~~~~~~~~~~~~~~~
@@ -382,10 +395,12 @@ probe entry 1 and reads the bucket while A's probe is live. Without
 twice. With a digest of the same bucket instead of the copy, the second probe
 overtakes the first.
 
-Test: present A and a copy of A in consecutive cycles, then A and B of the same
-bucket in consecutive cycles, with A a miss. The copy must get DUPLICATE with
-A's locator, and only one insert may reach memory for A. B must read after A's
-B response.
+Test: ``index_collide``, last part. A and a copy of A, then C and D of one
+bucket, are presented in consecutive cycles, twenty times with A and C misses.
+The copy must get DUPLICATE with A's locator, and only one insert may reach
+memory for A. D must queue behind C and read only after C retires. The bench
+counts an equal digest and a same-bucket digest in stage B behind a probe entry
+allocated in the cycle before.
 
 Decisions
 ---------
