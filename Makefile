@@ -13,10 +13,11 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# simulation builds share one option set
+# simulation builds share one option set. The RTL has no timescale of its own,
+# so it takes the benches' 1ns/1ps, and the C++ compile runs silent.
 VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
-	-CFLAGS "-O2 -std=c++17" -Irtl/include
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -O2 --build-jobs $(JOBS) \
+	-MAKEFLAGS -s -CFLAGS "-O2 -std=c++17" -Irtl/include
 MODEL_SRCS := $(wildcard dv/model/*.c)
 MODEL_CFLAGS := -O2 -Wall -Wextra -std=c11 -Idv/model
 MODEL_LIBS := -lcrypto
@@ -24,8 +25,19 @@ MODEL_LIBS := -lcrypto
 TESTS :=
 UNIT_TESTS :=
 
-.PHONY: all lint elab test test-model test-unit test-top synth synth-units model perf mutants clean
+.PHONY: all help lint elab test test-model test-unit test-top synth synth-units model perf mutants clean
 all: lint elab test
+
+help:
+	@echo "make test          model self-test, unit benches, top-level tests (the default)"
+	@echo "make -j4 JOBS=2 test  the same in parallel, two compile jobs per build"
+	@echo "make lint | elab | perf | formal | coverage | mutants | model"
+	@echo "make synth | synth-units | pnr | netlist   sign-off, need FLOW_HOME"
+	@echo "make clean         remove $(BUILD)"
+	@echo "options: BUILD=<dir> (now $(BUILD)), JOBS=<n> (now $(JOBS)), TOP_SEED=<n>"
+	@echo "unit tests: $(UNIT_TESTS)" | fold -s -w 80
+	@echo "top-level tests: top_rabin_<name> and top_gear_<name>, for <name> in" \
+	  $(PERF_TESTS) $(TOP_TESTS) | fold -s -w 80
 
 # lint: Verilator -Wall and slang on each shipped build. Unused parameters are
 # waived in both tools because every module includes the shared localparam
@@ -51,7 +63,7 @@ elab:
 	done
 
 test: test-model test-unit test-top
-	@echo "test: all suites ran"
+	@echo "test: every test passed, verdicts in $(BUILD)/results, logs in $(BUILD)/logs"
 
 # reference model self-test
 $(BUILD)/model/sd_model_selftest: $(MODEL_SRCS) $(wildcard dv/model/*.h)
