@@ -7,7 +7,7 @@ for f in "$build"/results/*; do
   case $(cut -d' ' -f1 "$f") in
     PASS|XPASS) pass=$((pass + 1)) ;;
     XFAIL) xfail=$((xfail + 1)) ;;
-    *) fail=$((fail + 1)) ;;
+    *) fail=$((fail + 1)); cat "$f" ;;
   esac
 done
 [ $xfail -gt 0 ] && echo "known failures (dv/tests/known_failures.txt): $xfail"

@@ -45,14 +45,18 @@ with their covering tests in `doc/design_review.rst`.
 
 ## Running
 
-The machine needs Verilator 5, slang, Yosys with read_slang, SymbiYosys,
-Python 3, gcc and OpenSSL's libcrypto headers (`libssl-dev`). The sign-off
-targets also need the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7
-platform, Icarus Verilog, and `rumur` for the Murphi models.
+The machine needs Verilator 5 (the results below are from 5.052), slang,
+Yosys with the yosys-slang plugin (`read_slang`), SymbiYosys, Python 3, gcc,
+make and OpenSSL's libcrypto headers (`libssl-dev`). The sign-off targets also
+need the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform, Icarus
+Verilog, and `rumur` for the Murphi models. Debian packages Verilator, Icarus
+Verilog, rumur and `libssl-dev`. slang, yosys-slang and SymbiYosys are built
+from their own sources, because Debian's `slang` is the unrelated S-Lang
+library and its Yosys has no `read_slang`.
 
 | Command | What it does |
 | --- | --- |
-| `make test` | reference model self-test, unit benches and top-level tests of both builds |
+| `make test` | reference model self-test, unit benches and top-level tests of both builds (also plain `make`) |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, fails on latches, loops and bad nets |
 | `make perf` | throughput, latency, reads in flight and ring stress at the top level |
@@ -65,11 +69,24 @@ platform, Icarus Verilog, and `rumur` for the Murphi models.
 | `make pnr` | unit-by-unit layout on ASAP7, checked at the WC and BC corners (`doc/layout.rst`) |
 | `make netlist` | netlist tests: reset from X in Icarus, and a top-level test with a unit netlist |
 | `make model` | Murphi models of the index protocol |
+| `make help` | these targets, the options and the test names |
 
 A single test runs by name, for example `make top_gear_single_random` or
-`make unit-staging`. Logs go to `build/logs` and verdicts to `build/results`.
-CI runs `.ci/run`, which installs the packages it needs and runs lint, elab,
-test, formal, coverage and the mutant shares of every unit.
+`make unit-staging`. Each test prints one line, `PASS`, `FAIL` or `XFAIL` (a
+failure listed in `dv/tests/known_failures.txt`) with its run time. A failing
+test also prints the end of its log, and make stops there unless `-k` is
+given. `make test` passes only if it ends with `test: every test passed`.
+Logs go to `build/logs` and verdicts to `build/results` (`BUILD=<dir>` moves
+the whole build), and `dv/bin/summary.sh` counts the verdicts there. A second
+run compiles only what changed and runs every test again.
+
+Run `make test` in parallel with `make -j4 JOBS=2 test`, where `JOBS` is the
+compile jobs of each Verilator build (every core by default). Serially it takes
+over 30 minutes.
+
+The sign-off targets stop at once with a message when `FLOW_HOME` is not set.
+CI runs `.ci/run`: lint, elab, test, formal, coverage and the mutant shares of
+every unit.
 
 ## Measured results
 
