@@ -49,10 +49,11 @@ The machine needs Verilator 5 (the results below are from 5.052), slang,
 Yosys with the yosys-slang plugin (`read_slang`), SymbiYosys, Python 3, gcc,
 make and OpenSSL's libcrypto headers (`libssl-dev`). The sign-off targets also
 need the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform, Icarus
-Verilog, and `rumur` for the Murphi models. Debian packages Verilator, Icarus
-Verilog, rumur and `libssl-dev`. slang, yosys-slang and SymbiYosys are built
-from their own sources, because Debian's `slang` is the unrelated S-Lang
-library and its Yosys has no `read_slang`.
+Verilog, and `rumur` for the Murphi models. Regenerating the Rabin tables
+(`rtl/include/gen_sd_rabin.py`) needs the Python package `galois`. Debian
+packages Verilator, Icarus Verilog, rumur and `libssl-dev`. slang, yosys-slang
+and SymbiYosys are built from their own sources, because Debian's `slang` is
+the unrelated S-Lang library and its Yosys has no `read_slang`.
 
 | Command | What it does |
 | --- | --- |
@@ -80,9 +81,12 @@ Logs go to `build/logs` and verdicts to `build/results` (`BUILD=<dir>` moves
 the whole build), and `dv/bin/summary.sh` counts the verdicts there. A second
 run compiles only what changed and runs every test again.
 
-Run `make test` in parallel with `make -j4 JOBS=2 test`, where `JOBS` is the
-compile jobs of each Verilator build (every core by default). Serially it takes
-over 30 minutes.
+`make test` builds 12 simulators and runs 129 tests. Run it in parallel with
+`make -j4 JOBS=2 test`, where `JOBS` is the compile jobs of each Verilator
+build (every core by default). On an 8-core machine shared at a load of about
+20, that took 44 minutes, of which each sd_top build took 18, and a serial run
+had finished 57 tests after 30 minutes. A single top-level test spends most of
+its first run building sd_top.
 
 The sign-off targets stop at once with a message when `FLOW_HOME` is not set.
 CI runs `.ci/run`: lint, elab, test, formal, coverage and the mutant shares of
