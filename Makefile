@@ -50,7 +50,8 @@ elab:
 	    || { echo "elab: $$b FAILED"; exit 1; }; \
 	done
 
-test: test-model test-unit test-top
+# The top-level builds are the longest jobs, so make starts them first.
+test: test-top test-unit test-model
 	@echo "test: all suites ran"
 
 # reference model self-test

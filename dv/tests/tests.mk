@@ -5,11 +5,12 @@ TOP_TB_SRCS := dv/tb/sd_tb_if.sv dv/tb/sd_tb_pkg.sv dv/tests/sd_top_tests.sv \
 	dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv $(sort $(wildcard dv/sva/*.sv))
 TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
-TOP_TESTS := single_random segmentation cut_edges max_match final_lengths second_pass \
-	multi_stream collide index_errors index_chain free_empty reset_mid aborts abort_edge
-CTRL_TESTS := regs counters irq reset_alone reset_first_cycle reset_ports abort_idle abort_twice \
-	abort_stalled abort_digest abort_two_instances aborts16 abort_full release_edge config_busy free_push_spill
-TOP_TESTS += $(CTRL_TESTS)
+# longest first, so a parallel run does not end on a long test
+TOP_TESTS := segmentation multi_stream single_random second_pass reset_mid final_lengths index_chain aborts \
+	cut_edges max_match free_empty index_errors collide abort_edge
+CTRL_TESTS := release_edge reset_ports counters free_push_spill reset_alone abort_digest reset_first_cycle \
+	abort_two_instances abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
+TOP_TESTS := $(CTRL_TESTS) $(TOP_TESTS)
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
 TOP_ARGS ?=
