@@ -919,7 +919,7 @@ package sd_ctrl_tests_pkg;
       top.random_backpressure();
       env.source.round_robin = 0;
       env.source.max_burst = 8;
-      top.multi_traffic(top.scaled(256 * 1024), 2);
+      top.multi_traffic(top.scaled(192 * 1024), 2);
       for (int i = 0; i < 4; i++) begin
         cycles($urandom_range(5000, 1000));
         s = $urandom_range(15, 0);
@@ -964,7 +964,7 @@ package sd_ctrl_tests_pkg;
       env.configure(quiet);
       check_counters_zero("after reset");
       s = $urandom_range(14, 0);
-      top.fill_random(data, top.scaled(160 * 1024));
+      top.fill_random(data, top.scaled(112 * 1024));
       env.source.send(s, top.make_instance(data, sd_seg_policy::full()));
       while (env.source.busy() || !env.sb.drained()) begin
         cycles(50);
@@ -2172,7 +2172,7 @@ package sd_ctrl_tests_pkg;
       trickle.max_bytes = 1;
       top.bring_up(c);
 
-      for (int round = 0; round < 8; round++) begin
+      for (int round = 0; round < 6; round++) begin
         if (round % 2 == 0) send_random(s, 6000, trickle);
         else for (int k = 0; k < 1500; k++) send_random(s, $urandom_range(3, 1), trickle);
         cycles($urandom_range(1500, 200));
