@@ -25,13 +25,15 @@ $(INDEX_BUILD)/Vtb_sd_index: $(INDEX_RTL) $(INDEX_TB) rtl/index/index.f $(wildca
 	  >$(INDEX_BUILD)/build.log
 
 # INDEX_SEEDS="1 2 3" repeats the suite on more seeds, logged as NAME.sSEED.
+# INDEX_KEEP_GOING=0 ends the suite at its first failure.
 INDEX_SEEDS ?= 1
+INDEX_KEEP_GOING ?= 1
 
 unit-index: $(INDEX_BUILD)/Vtb_sd_index
 	@status=0; for s in $(INDEX_SEEDS); do for t in $(INDEX_TESTS); do \
 	  name=$$t; [ $$s = 1 ] || name=$$t.s$$s; \
 	  dv/bin/run_test.sh $$name 300 $< +test=$$t +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
-	    || status=1; \
+	    || { status=1; [ "$(INDEX_KEEP_GOING)" = 1 ] || exit 1; }; \
 	done; done; \
 	dv/bin/run_test.sh index_random_chain0 300 $< +test=index_random +chain_limit=0 +seed=1 \
 	  +verilator+rand+reset+2 +verilator+seed+1 || status=1; \
