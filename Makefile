@@ -13,9 +13,11 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# simulation builds share one option set
-VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --build-jobs $(JOBS) \
+# Simulation builds share one option set. It is expanded late, so a build
+# can set its own BUILD_JOBS.
+BUILD_JOBS = $(JOBS)
+VSIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --build-jobs $(BUILD_JOBS) \
 	-CFLAGS "-O2 -std=c++17" -Irtl/include
 MODEL_SRCS := $(wildcard dv/model/*.c)
 MODEL_CFLAGS := -O2 -Wall -Wextra -std=c11 -Idv/model

@@ -25,6 +25,11 @@ $(BUILD)/top_%/libsd_model.a: $(MODEL_SRCS) $(wildcard dv/model/*.h)
 
 .PRECIOUS: $(BUILD)/top_%/libsd_model.a $(BUILD)/top_%/obj/Vsd_tb_top
 
+# The top-level builds sit on the critical path of a parallel test run, so
+# TOP_JOBS can give them more compile jobs than the unit benches.
+TOP_JOBS ?= $(JOBS)
+$(BUILD)/top_%/obj/Vsd_tb_top: BUILD_JOBS = $(TOP_JOBS)
+
 # The model reaches the bench memory through a weak reference, which does not
 # pull the export out of an archive, so the linker is told to keep it.
 $(BUILD)/top_%/obj/Vsd_tb_top: $(BUILD)/top_%/libsd_model.a $(TOP_TB_DEPS)
