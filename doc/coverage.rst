@@ -252,3 +252,44 @@ top-level test that lines up the same events.
      - Aborts of several streams while records of other streams are sent
        under ``m_axis_tready`` back-pressure, over several seeds. The record
        bench reaches it.
+
+Run time in CI
+--------------
+
+``.ci/run`` runs lint, elab, test, formal, coverage and the mutant shares of
+every unit, one stage after the other, and prints the wall and CPU seconds of
+each stage and of the whole run (for example ``ci: test 431 s, 3310 s CPU``).
+It must end within half an hour on an idle 8-core machine.
+
+Most of the CPU time goes to compiling the Verilator models, so CI sends the
+C++ compiles through ccache. The cache starts empty with the build folder. It
+serves the Verilator runtime to every build, the mutant baselines from the
+test stage, and the files that a mutant leaves unchanged. The two top-level
+builds start first in the test stage, with four compile jobs each
+(``TOP_JOBS``), and the top-level tests are listed longest first, so the
+parallel run does not end on a long test. The mutants of the slowest benches
+(SHA-256, index, staging) start first. A mutant is killed by its first failing
+test, so in mutant runs the index suite stops there (``INDEX_KEEP_GOING=0``).
+
+Four top-level tests were shortened. Each still runs every case it was written
+for, and the performance tests keep their measurement windows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Before
+     - Now
+   * - ``release_edge``
+     - 8 rounds
+     - 6 rounds, so each of the four kinds of round runs at least once
+   * - ``counters``
+     - 256 KiB of mixed traffic, 160 KiB on an empty free list
+     - 192 KiB and 112 KiB
+   * - ``perf16``
+     - 160 KiB per stream
+     - 136 KiB per stream, still queued when the window closes
+   * - ``perf1``
+     - 224 KiB
+     - 184 KiB, still queued when the window closes
