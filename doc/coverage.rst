@@ -258,7 +258,7 @@ Run time in CI
 
 ``.ci/run`` runs lint, elab, test, formal, coverage and the mutant shares of
 every unit, one stage after the other, and prints the wall and CPU seconds of
-each stage and of the whole run (for example ``ci: test 431 s, 3310 s CPU``).
+each stage and of the whole run, in lines such as ``ci: test <wall> s, <cpu> s CPU``.
 It must end within half an hour on an idle 8-core machine.
 
 Most of the CPU time goes to compiling the Verilator models, so CI sends the
