@@ -13,10 +13,12 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# simulation builds share one option set. The RTL has no timescale of its own,
-# so it takes the benches' 1ns/1ps, and the C++ compile runs silent.
-VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique --timescale 1ns/1ps -O2 --build-jobs $(JOBS) \
+# Simulation builds share one option set. It is expanded late, so a build
+# can set its own BUILD_JOBS. The RTL has no timescale of its own, so it takes
+# the benches' 1ns/1ps, and the C++ compile runs silent.
+BUILD_JOBS = $(JOBS)
+VSIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -O2 --build-jobs $(BUILD_JOBS) \
 	-MAKEFLAGS -s -CFLAGS "-O2 -std=c++17" -Irtl/include
 MODEL_SRCS := $(wildcard dv/model/*.c)
 MODEL_CFLAGS := -O2 -Wall -Wextra -std=c11 -Idv/model
@@ -62,7 +64,8 @@ elab:
 	    || { echo "elab: $$b FAILED"; exit 1; }; \
 	done
 
-test: test-model test-unit test-top
+# The top-level builds are the longest jobs, so make starts them first.
+test: test-top test-unit test-model
 	@echo "test: every test passed, verdicts in $(BUILD)/results, logs in $(BUILD)/logs"
 
 # reference model self-test
