@@ -10,6 +10,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
+MAX_WAIVED = 2
 ROOT = os.getcwd()
 
 
@@ -17,6 +19,25 @@ def load_table():
     with open(TABLE) as table:
         lines = [line.rstrip("\n").split("\t") for line in table if line.strip()]
     return {row[0]: dict(zip(lines[0], row)) for row in lines[1:]}
+
+
+def load_waivers(table):
+    """Waived survivors: id and reason, one a line. Return the waivers and any faults."""
+    waivers, faults = {}, []
+    if not os.path.exists(WAIVERS):
+        return waivers, faults
+    with open(WAIVERS) as listing:
+        for number, text in enumerate(listing, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            mutant, _, reason = text.rstrip("\n").partition("\t")
+            if mutant not in table or len(reason.split()) < 6:
+                faults.append(f"{WAIVERS}:{number}: needs a mutant of the table and a written reason")
+            else:
+                waivers[mutant] = reason
+    if len(waivers) > MAX_WAIVED:
+        faults.append(f"{WAIVERS}: {len(waivers)} waivers, at most {MAX_WAIVED} allowed")
+    return waivers, faults
 
 
 def make_tree(work):
@@ -120,6 +141,9 @@ def main():
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     table = load_table()
+    waivers, faults = load_waivers(table)
+    for fault in faults:
+        print(f"mutants: {fault}")
     unknown = [i for i in args.ids if i not in table]
     if unknown:
         print(f"mutants: not in the table: {' '.join(unknown)}")
@@ -152,6 +176,8 @@ def main():
             outcome, detail, _ = run_test(tree, os.path.join(work, "out"), row["test"],
                                           args.timeout, baseline[row["test"]])
             verdict = {"fail": "KILLED", "pass": "SURVIVED"}.get(outcome, outcome.upper())
+            if verdict == "SURVIVED" and mutant in waivers:
+                verdict = "WAIVED"
             detail = "; ".join(x for x in (note, detail) if x)
         line = f"{verdict} {mutant} {row['file']}:{row['line']} {row['test']} " \
                f"{time.time() - start:.0f}s ({detail})"
@@ -168,9 +194,10 @@ def main():
         baseline = dict(pool.map(run_baseline, sorted({table[i]["test"] for i in args.ids})))
         verdicts = list(pool.map(run_mutant, args.ids))
     killed = verdicts.count("KILLED")
-    failed = len(verdicts) - killed
+    waived = verdicts.count("WAIVED")
+    failed = len(verdicts) - killed - waived + len(faults)
 
-    print(f"{killed} passed, {failed} failed")
+    print(f"{killed} passed, {failed} failed, {waived} waived")
     return 0 if failed == 0 else 1
 
 
