@@ -45,5 +45,5 @@ $(COV_BUILD)/index/Vtb_sd_index: $(COV_BUILD)/libsd_model.a $(COV_DEPS)
 # when the recipes run, so the include order of the fragments does not matter.
 coverage: $(COV_BINS)
 	python3 dv/coverage/coverage.py --build $(COV_BUILD) --jobs $(COV_JOBS) --seed $(COV_SEED) \
-	  --timeout $(COV_TIMEOUT) --min $(COV_MIN) --exclusions dv/coverage/exclusions.tsv \
+	  --timeout $(COV_TIMEOUT) --min $(COV_MIN) --exclusions dv/coverage/exclusions.tsv --plan doc/coverage.rst \
 	  --top-tests "$(TOP_TESTS) $(PERF_TESTS)" --index-tests "$(INDEX_TESTS)"

@@ -12,6 +12,7 @@ import subprocess
 import sys
 
 KINDS = ("line", "branch")
+BUILDS = ("rabin", "gear")
 UNCOVERED_GAP = 3
 UNCOVERED_SHOWN = 25
 
@@ -26,6 +27,7 @@ def parse_args():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True, help="document whose Cover points table is the test plan")
     parser.add_argument("--no-run", action="store_true", help="report on the data already in --build")
     return parser.parse_args()
 
@@ -105,6 +107,31 @@ def read_exclusions(path, problems):
     return rows
 
 
+def read_plan(path, problems):
+    """Cover point names in the first column of the table under the Cover points heading."""
+    names = []
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    inside = False
+    for number, text in enumerate(lines):
+        underline = number + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[number + 1])
+        if underline:
+            inside = text.strip() == "Cover points"
+        elif inside and text.startswith("   * - ``"):
+            names += re.findall(r"``(\w+)``", text)
+    if not names:
+        problems.append(f"{path}: no cover points found under the Cover points heading")
+    return names
+
+
+def scope_of(name):
+    """Which build a coverage file belongs to, or index for the index bench."""
+    for build in BUILDS:
+        if name.startswith(f"top_{build}_"):
+            return build
+    return "index"
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -143,20 +170,27 @@ def main():
             elif verdict != "XFAIL" and not has_data:
                 problems.append(f"{name} wrote no coverage data")
 
-    # merge
+    # merge, once for all runs and once for each build alone
     dat_dir = os.path.join(args.build, "dat")
-    inputs = sorted(os.path.join(dat_dir, f) for f in os.listdir(dat_dir) if f.endswith(".dat")) \
-        if os.path.isdir(dat_dir) else []
-    merged = os.path.join(args.build, "merged.dat")
+    inputs = sorted(f for f in os.listdir(dat_dir) if f.endswith(".dat")) if os.path.isdir(dat_dir) else []
     if not inputs:
         print("coverage: no coverage data", file=sys.stderr)
         return 1
-    subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
-    points = read_points(merged)
+    scopes = {"all": inputs}
+    for scope in BUILDS + ("index",):
+        scopes[scope] = [name for name in inputs if scope_of(name) == scope]
+    merged = {}
+    for scope, names in scopes.items():
+        if not names:
+            problems.append(f"no coverage data of {scope}")
+            continue
+        merged[scope] = os.path.join(args.build, "merged.dat" if scope == "all" else f"merged_{scope}.dat")
+        subprocess.run(["verilator_coverage", "--write", merged[scope]] +
+                       [os.path.join(dat_dir, name) for name in names], check=True)
 
     # rtl/ only, for the annotated sources and the lcov file
     design = os.path.join(args.build, "rtl.dat")
-    with open(merged, encoding="utf-8", errors="replace") as source, \
+    with open(merged["all"], encoding="utf-8", errors="replace") as source, \
             open(design, "w", encoding="utf-8") as target:
         for text in source:
             if not text.startswith("C ") or "\x01f\x02rtl/" in text:
@@ -167,55 +201,65 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotate"),
                     "--annotate-min", "1", design], check=True, stdout=subprocess.DEVNULL)
     exclusions = read_exclusions(args.exclusions, problems)
+    plan = read_plan(args.plan, problems)
 
     # A point is one branch or block of the source. Parameter sets, instances and
-    # the two builds of one module share it, and it counts as hit when any of them
-    # reached it.
-    reached = {}
-    covers = {}
-    for fields, count in points:
-        source = os.path.relpath(fields.get("f", ""))
-        kind = fields.get("t", "")
-        if kind == "user" and source.startswith("dv/"):
-            cover = (".".join(fields.get("h", "?").split(".")[-2:]), source, fields.get("l", "?"))
-            covers[cover] = covers.get(cover, 0) + count
-        elif kind in KINDS and source.startswith("rtl/"):
-            key = (source, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
-            reached[key] = reached.get(key, False) or count > 0
+    # runs of one module share it, and it counts as hit when any of them reached
+    # it. A build counts only its own runs.
+    reached = {scope: {} for scope in merged}
+    covers = collections.defaultdict(lambda: collections.Counter())
+    for scope, path in merged.items():
+        for fields, count in read_points(path):
+            source = os.path.relpath(fields.get("f", ""))
+            kind = fields.get("t", "")
+            if kind == "user" and source.startswith("dv/"):
+                cover = (".".join(fields.get("h", "?").split(".")[-2:]), source, fields.get("l", "?"))
+                covers[cover][scope] += count
+            elif kind in KINDS and source.startswith("rtl/"):
+                key = (source, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
+                reached[scope][key] = reached[scope].get(key, False) or count > 0
 
-    # tally rtl/ points
+    # tally rtl/ points, per scope
     tally = collections.defaultdict(lambda: [0, 0])
     misses = collections.defaultdict(collections.Counter)
-    for (source, line, _, kind, arm), hit in reached.items():
-        excluded = [row for row in exclusions if row["file"] == source and row["first"] <= line <= row["last"]
-                    and row["arm"] in ("*", arm)]
-        if excluded:
-            excluded[0]["points"] += 1
-            excluded[0]["reached"] += hit
-            continue
-        for key in (source, "unit " + unit_of(source), "total"):
-            tally[(key, kind)][0] += hit
-            tally[(key, kind)][1] += 1
-        if not hit:
-            misses[source][line] += 1
+    for scope in merged:
+        for (source, line, _, kind, arm), hit in reached[scope].items():
+            excluded = [row for row in exclusions if row["file"] == source and row["first"] <= line <= row["last"]
+                        and row["arm"] in ("*", arm)]
+            if excluded:
+                if scope == "all":
+                    excluded[0]["points"] += 1
+                    excluded[0]["reached"] += hit
+                continue
+            for key in (source, "unit " + unit_of(source), "total"):
+                tally[(scope, key, kind)][0] += hit
+                tally[(scope, key, kind)][1] += 1
+            if not hit and scope == "all":
+                misses[source][line] += 1
 
     # figures
-    files = sorted({key for key, _ in tally if key.startswith("rtl/")})
+    files = sorted({key for scope, key, _ in tally if scope == "all" and key.startswith("rtl/")})
     silent = sorted(set(glob.glob("rtl/**/*.v", recursive=True)) - set(files))
-    units = sorted({key for key, _ in tally if key.startswith("unit ")})
+    units = sorted({key for scope, key, _ in tally if scope == "all" and key.startswith("unit ")})
 
-    def row(key):
+    def row(scope, key):
         cells = []
         for kind in KINDS:
-            hit, total = tally[(key, kind)]
+            hit, total = tally[(scope, key, kind)]
             cells.append(f"{hit:6}/{total:<6} {percent(hit, total):5.1f}%")
         return "   ".join(cells)
 
     header = f"  {'':40} {'lines hit/total':>21}   {'branches hit/total':>21}"
-    out += ["", "Files", header] + [f"  {name:40} {row(name)}" for name in files]
+    out += ["", "Files, all runs", header] + [f"  {name:40} {row('all', name)}" for name in files]
     out += [f"  {name:40} no points" for name in silent]
-    out += ["", "Units", header] + [f"  {name[5:]:40} {row(name)}" for name in units]
-    out += ["", "Total", header, f"  {'rtl/':40} {row('total')}"]
+    for scope, title in [(build, f"{build.capitalize()} build, its own top-level runs") for build in BUILDS] + \
+            [("all", "All runs, both builds and the index bench")]:
+        if scope not in merged:
+            continue
+        out += ["", title, header]
+        out += [f"  {name[5:]:40} {row(scope, name)}" for name in units if tally[(scope, name, 'line')][1] or
+                tally[(scope, name, 'branch')][1]]
+        out += [f"  {'rtl/':40} {row(scope, 'total')}"]
 
     out += ["", "Exclusions"]
     for entry in exclusions:
@@ -234,28 +278,48 @@ def main():
     for count, source, first, last in sorted(areas, key=lambda area: (-area[0], area[1], area[2]))[:UNCOVERED_SHOWN]:
         out.append(f"  {count:4} points  {source}:{first}-{last}")
 
-    out += ["", "Cover points"]
-    for (name, source, line), count in sorted(covers.items()):
-        out.append(f"  {count:10}  {name}  ({source}:{line})")
-        if count == 0:
+    columns = [scope for scope in BUILDS + ("index",) if scope in merged]
+    out += ["", "Cover points", f"  {'all':>10} " + " ".join(f"{scope:>10}" for scope in columns)]
+    for (name, source, line), counts in sorted(covers.items()):
+        cells = " ".join(f"{counts[scope]:10}" for scope in columns)
+        out.append(f"  {counts['all']:10} {cells}  {name}  ({source}:{line})")
+        if counts["all"] == 0:
             problems.append(f"cover point {name} was never reached")
     if not covers:
         problems.append("no cover points in the coverage data")
+    # A plan point of the top-level cover module must be reached on each build.
+    found = {}
+    for (name, source, _), counts in covers.items():
+        found.setdefault(name.split(".")[-1], []).append((source, counts))
+    for name in plan:
+        if name not in found:
+            problems.append(f"cover point {name} of the test plan is not in the coverage data")
+            continue
+        for source, counts in found[name]:
+            if source == "dv/coverage/sd_cover_points.sv":
+                for build in BUILDS:
+                    if build in merged and counts[build] == 0:
+                        problems.append(f"cover point {name} was never reached on the {build} build")
 
     # checks
     for folder in sorted({unit_of(path) for path in glob.glob("rtl/*/*.v")}):
         if "unit " + folder not in units:
             problems.append(f"unit {folder} has no coverage points")
-    for kind in KINDS:
-        hit, total = tally[("total", kind)]
-        if total == 0:
-            problems.append(f"no {kind} points in rtl/")
-        elif percent(hit, total) < args.min:
-            problems.append(f"{kind} coverage of rtl/ is {percent(hit, total):.1f}%, below {args.min:g}%")
-        for name in units:
-            hit, total = tally[(name, kind)]
-            if total and percent(hit, total) < args.min:
-                problems.append(f"{name} {kind} coverage is {percent(hit, total):.1f}%, below {args.min:g}%")
+    for scope in ("all",) + BUILDS:
+        if scope not in merged:
+            continue
+        label = "rtl/" if scope == "all" else f"the {scope} build"
+        for kind in KINDS:
+            hit, total = tally[(scope, "total", kind)]
+            if total == 0:
+                problems.append(f"no {kind} points in {label}")
+            elif percent(hit, total) < args.min:
+                problems.append(f"{kind} coverage of {label} is {percent(hit, total):.1f}%, below {args.min:g}%")
+            for name in units:
+                hit, total = tally[(scope, name, kind)]
+                if total and percent(hit, total) < args.min:
+                    problems.append(f"{name} {kind} coverage of {label} is {percent(hit, total):.1f}%, "
+                                    f"below {args.min:g}%")
 
     out += ["", "Result"] + [f"  FAIL {problem}" for problem in problems]
     out.append("  PASS" if not problems else f"  {len(problems)} problems")
