@@ -63,11 +63,10 @@ module sd_cover_points (
   c_merge :
   cover property (@(posedge clk) disable iff (!rst_core_n) idx_evt_merged);
 
-  // abort with beats in the loop and the open chunk in a hash slot
+  // abort of a stream with beats in the loop and its open chunk in a hash slot
   c_abort_loop_and_slot :
   cover property (@(posedge clk) disable iff (!rst_core_n)
-      reg_abort_valid && (lp_busy & reg_abort_mask) != '0
-      && (open_valid & open_granted & reg_abort_mask) != '0);
+      reg_abort_valid && (lp_busy & open_valid & open_granted & reg_abort_mask) != '0);
 
   // index outcomes
   c_read_error :
