@@ -5,9 +5,10 @@ Code coverage
 the top-level testbench of both builds and the index engine bench with
 Verilator's coverage counters, runs every top-level test and every index
 test on seed 1, merges the counts with ``verilator_coverage`` and checks the
-figures for the files under ``rtl/``. The same run counts the cover points of
-the test plan. The target fails when a figure is under 90%, a cover point was
-never reached, a test failed or an exclusion no longer holds.
+figures for the files under ``rtl/``. Each build is checked on its own
+top-level tests, and all runs are checked together. The same run counts the
+cover points of the test plan. The target fails when a figure is under 90%, a
+cover point was never reached, a test failed or an exclusion no longer holds.
 
 What is counted
 ---------------
@@ -31,10 +32,19 @@ RAM wrappers and ``sd_gear_step.v`` do not appear in the tables. Toggle,
 expression and FSM coverage are not measured.
 
 A point is one place in the source. Verilator keeps a separate counter for
-each parameter set of a module, and each build and bench writes its own file.
-We merge them, and a point counts as hit when any instance in any of the runs
-reached it. Bench code gets no line or branch counters
-(``dv/coverage/coverage.vlt``).
+each parameter set of a module, and each test writes its own file. A point
+counts as hit when any instance reached it in any of the runs being merged.
+We merge three ways:
+
+* the Rabin build, from its own top-level tests only,
+* the Gear build, from its own top-level tests only,
+* all runs, both builds and the index bench together.
+
+A build's figures count only the points that exist in that build, so the
+Gear step and the code under ``ifdef SD_BUILD_GEAR`` are in the Gear figures
+and not in the Rabin ones. The index bench is left out of both build figures,
+because it runs one unit outside the top level. Bench code gets no line or
+branch counters (``dv/coverage/coverage.vlt``).
 
 The index bench is in the run for one cover point, ``c_equal_retiring``, which
 no top-level test reaches. In the run below it adds no line or branch that the
@@ -59,14 +69,17 @@ Running it
    * - File
      - Contents
    * - ``report.txt``
-     - test verdicts, figures per file, unit and total, exclusions, uncovered
-       places, cover point counts and the verdict
+     - test verdicts, figures per file, figures per unit and total for each
+       build and for all runs, exclusions, uncovered places, cover point
+       counts per build and the verdict
    * - ``annotate/``
      - each RTL file with a point missed, annotated by ``verilator_coverage``
    * - ``rtl.info``
      - the RTL counts in lcov format, for ``genhtml``
    * - ``dat/``, ``logs/``
      - the counts and log of each test
+   * - ``merged*.dat``
+     - the merged counts of all runs and of each build
 
 ``dv/coverage/coverage.py`` runs the tests through ``dv/bin/run_test.sh`` and
 reads the merged file. With ``--no-run`` it reports again on the data already
@@ -76,8 +89,11 @@ the target, but its counts are then missing from the figures.
 The target passes when all of these hold:
 
 * the line and branch figures of every unit (a folder of ``rtl/``) and of
-  ``rtl/`` as a whole are at least 90% (``COV_MIN``),
-* every cover point was reached at least once,
+  ``rtl/`` as a whole are at least 90% (``COV_MIN``), for each build and for
+  all runs,
+* every cover point in the data was reached at least once, every cover point
+  named in the table below is in the data, and those of the top-level cover
+  module were reached on each build,
 * every test passed and wrote its counts,
 * every exclusion still finds its text on its line, removes at least one
   point, and none of the points it removes was reached.
@@ -89,7 +105,9 @@ The corner cases of the requirements, and the stress conditions that the
 tests are meant to create, are cover properties in
 ``dv/coverage/sd_cover_points.sv``. That module is bound to ``sd_top`` in the
 coverage build only. The cover properties of the bound unit checkers count as
-well (``cover_*`` in the loop checker and ``c_*`` in the index checker).
+well (``cover_*`` in the loop checker and ``c_*`` in the index checker). The
+check takes the names of the test plan from the first column of the table
+below, so a point that is renamed or dropped from the design fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -111,6 +129,9 @@ well (``cover_*`` in the loop checker and ``c_*`` in the index checker).
      - a cut at MAX on a matching byte, reported as MATCH
    * - ``c_merge``
      - a digest merged into an entry in flight (equal chunks close together)
+   * - ``c_equal_retiring``
+     - an equal digest that meets an entry in flight in the cycle the entry
+       retires (index checker, reached by the index bench)
    * - ``c_abort_loop_and_slot``
      - an abort of a stream with beats in the loop and its open chunk in a
        hash slot
@@ -157,7 +178,10 @@ code fails the run. There are three, all for defensive code.
        list reads only entries already stored, so its two pointers differ
        whenever both ports are enabled. The link RAM of the result poster is
        written at the tail of a live entry and read along the chain of a
-       retired one, and a tag is in one chain only.
+       retired one, and a tag is in one chain only. The record locator RAM is
+       written with a result and read when a record is picked, and the record
+       checker asserts that the two addresses differ
+       (``a_locator_no_collision``).
    * - ``sd_index_probe.v`` line 155, ``default`` item
      - ``state_q`` is reset to PROBE_FREE and only ever loaded with one of the
        six named states, so codes 6 and 7 never occur.
