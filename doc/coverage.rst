@@ -192,68 +192,97 @@ code fails the run. There are three, all for defensive code.
 Results
 -------
 
-The figures below come from ``make -j3 coverage`` on seed 1: 37 top-level
-tests on each build and 10 index bench tests, all passing. The three excluded
-points are left out of the counts. A unit is a folder of ``rtl/``, so the
-register block is part of ``record``. The run took seven minutes on a shared
-8-core machine, about half of it to build the three simulators.
+The figures below come from ``make -j2 coverage COV_JOBS=3`` at commit
+``c06ad5f`` on seed 1: 39 top-level tests on each build and 10 index bench
+tests, all passing, and every cover point reached. The three excluded points
+are left out of the counts. A unit is a folder of ``rtl/``, so the register
+block is part of ``record``. The run took 68 minutes of wall time and 44
+minutes of CPU time on a shared 8-core machine under a load of about 20, most
+of it to build the three simulators.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 12 19 12
+   :widths: 16 14 14 14 14 14 14
 
    * - Unit
-     - Lines hit/total
-     - Lines
-     - Branches hit/total
-     - Branches
+     - Rabin lines
+     - Rabin branches
+     - Gear lines
+     - Gear branches
+     - All lines
+     - All branches
    * - common
-     - 3/3
-     - 100.0%
-     - 11/11
-     - 100.0%
+     - 3/3 (100.0%)
+     - 11/11 (100.0%)
+     - 3/3 (100.0%)
+     - 11/11 (100.0%)
+     - 3/3 (100.0%)
+     - 11/11 (100.0%)
    * - index
-     - 127/127
-     - 100.0%
-     - 228/228
-     - 100.0%
+     - 133/133 (100.0%)
+     - 236/236 (100.0%)
+     - 133/133 (100.0%)
+     - 234/236 (99.2%)
+     - 133/133 (100.0%)
+     - 236/236 (100.0%)
    * - ingress
-     - 58/58
-     - 100.0%
-     - 112/112
-     - 100.0%
+     - 58/58 (100.0%)
+     - 112/112 (100.0%)
+     - 53/53 (100.0%)
+     - 100/100 (100.0%)
+     - 58/58 (100.0%)
+     - 112/112 (100.0%)
    * - loop
-     - 18/18
-     - 100.0%
-     - 40/40
-     - 100.0%
+     - 15/15 (100.0%)
+     - 36/36 (100.0%)
+     - 14/14 (100.0%)
+     - 38/38 (100.0%)
+     - 18/18 (100.0%)
+     - 40/40 (100.0%)
    * - record
-     - 135/136
-     - 99.3%
-     - 113/114
-     - 99.1%
+     - 138/144 (95.8%)
+     - 116/120 (96.7%)
+     - 143/144 (99.3%)
+     - 116/120 (96.7%)
+     - 144/144 (100.0%)
+     - 120/120 (100.0%)
    * - sha
-     - 96/96
-     - 100.0%
-     - 54/54
-     - 100.0%
+     - 96/96 (100.0%)
+     - 54/54 (100.0%)
+     - 96/96 (100.0%)
+     - 54/54 (100.0%)
+     - 96/96 (100.0%)
+     - 54/54 (100.0%)
    * - staging
-     - 79/79
-     - 100.0%
-     - 181/184
-     - 98.4%
+     - 79/79 (100.0%)
+     - 181/184 (98.4%)
+     - 79/79 (100.0%)
+     - 180/184 (97.8%)
+     - 79/79 (100.0%)
+     - 181/184 (98.4%)
    * - all of ``rtl/``
-     - 516/517
-     - 99.8%
-     - 739/743
-     - 99.5%
+     - 522/528 (98.9%)
+     - 746/753 (99.1%)
+     - 521/522 (99.8%)
+     - 733/743 (98.7%)
+     - 531/531 (100.0%)
+     - 754/757 (99.6%)
+
+Each build alone misses a few points that the other build reaches. The
+register file has three ``GEAR_BUILD ? ... : SEL_NONE`` selects, and each
+build reaches only its own arm of them. The Rabin build also never reaches
+the Gear table registers, which it refuses. The Gear build on seed 1 misses
+two rare ``else`` arms of the index engine (``sd_index_probe.v`` line 151 and
+``sd_index_wb.v`` line 175), two branches of the record order list
+(``sd_record.v`` lines 487 and 493) and one of dispatch (``sd_dispatch.v``
+line 417), all of which the Rabin tests reach.
 
 Uncovered points
 ----------------
 
-Every unit is above target. The points still missed are rare cases of the
-abort path, and each has a unit bench test that reaches it. They need a
-top-level test that lines up the same events.
+Every unit is above target on each build. The three points that no run
+reaches belong to one rare case of the abort path, which the staging bench
+reaches. A top-level test would have to line up the same events.
 
 .. list-table::
    :header-rows: 1
@@ -269,10 +298,3 @@ top-level test that lines up the same events.
      - Every hash slot busy with long chunks of other streams, a new chunk
        opened on one more stream, and that stream aborted before a slot
        frees. The staging bench reaches it in ``abort_fifo``.
-   * - ``sd_record.v`` lines 458 and 464
-     - A dropped node reaches the head of the order list in the cycle in
-       which another record sends its last beat, so its tag is freed a cycle
-       later.
-     - Aborts of several streams while records of other streams are sent
-       under ``m_axis_tready`` back-pressure, over several seeds. The record
-       bench reaches it.
