@@ -83,10 +83,12 @@ mutant does not build or its line is gone from the RTL. Later draws only add
 rows, with a new seed, for example ``python3 dv/mutants/draw.py --seed 2
 --count 10``, and they skip lines that are already in the table.
 
-Line numbers are those of the draw. When the RTL has moved since, the runner
-takes the copy of the old text nearest to the recorded line and says so.
-Whitespace is ignored in this match, because the formatter re-aligns lines. A
-line whose old text no longer appears is reported as gone.
+The line numbers follow the RTL. When a change moves a drawn line, its row is
+re-matched: the old text must still be found on the moved line, and the row
+takes the new number. The runner takes the copy of the old text nearest to the
+recorded line and says so when the two differ. Whitespace is ignored in this
+match, because the formatter re-aligns lines. A line whose old text no longer
+appears is reported as gone, and its row leaves the table.
 
 Running
 -------
@@ -97,9 +99,13 @@ once, and ``JOBS`` the compile jobs of each build. The runner first builds and
 runs each named test on an unmutated copy. A target with a failing test there
 cannot kill anything, so its mutants are reported as not run. A test in the
 known-failures list is skipped when a mutant is judged. Each mutant then gets
-its own copy, build folder and logs under ``$(BUILD)/mutants/<id>``. The last
-line of the run reads ``N passed, M failed``, where a pass is a killed mutant
-and every other verdict is a failure of the run.
+its own copy, build folder and logs under ``$(BUILD)/mutants/<id>``.
+
+A survivor listed in ``dv/mutants/waivers.tsv`` (id and reason) is reported as
+waived. The list may hold at most two rows, each with a written reason, and
+the run fails when it holds more. The last line of the run reads
+``N passed, M failed, W waived``, where a pass is a killed mutant. Every
+verdict other than killed or waived is a failure of the run.
 
 .. list-table::
    :header-rows: 1
@@ -112,6 +118,8 @@ and every other verdict is a failure of the run.
        error from a checker or the bench
    * - ``SURVIVED``
      - every test of the target passed with the mutant in place
+   * - ``WAIVED``
+     - a survivor listed in the waivers, with its reason
    * - ``TIMEOUT``
      - the test or the build reached its wall-clock limit
    * - ``BUILD ERROR``
@@ -136,6 +144,15 @@ because its line left ``sd_record`` in a rewrite of the grant logic, and a
 second draw with seed 2 added m31 in its place. The table holds 15 control
 and 15 data mutants: nine each in index and staging, four in sha, three in
 ingress, two each in loop and record, and one in regs.
+
+The RTL changed after the draws in the block builder (the hold of a chunk's
+final block), the index engine (the read ID pool), the record unit (the
+locator RAM) and the register file (ABORT_FULL). Every drawn line still holds
+its old text, so no row has left the table and no row was drawn again.
+Eighteen rows moved and now carry the line they moved to: m03, m05 to m10,
+m12, m13, m16 to m21 and m25 to m27. The rows whose file changed after their
+last run (m03, m09, m12, m21 and m25) were run again on their own before the
+whole table.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +182,7 @@ ingress, two each in loop and record, and one in regs.
    * - m03
      - staging
      - control
-     - ``sd_block_builder.v:162``
+     - ``sd_block_builder.v:165``
      - ``assign dsp_rd_valid = job_valid_q && !job_killed && job_left_q != {COUNT_W{1'b0}};``
      - ``assign dsp_rd_valid = job_valid_q && !job_killed && job_left_q != {COUNT_W{1'b1}};``
      - ``unit-staging``
@@ -186,28 +203,28 @@ ingress, two each in loop and record, and one in regs.
    * - m07
      - loop
      - control
-     - ``sd_loop.v:175``
+     - ``sd_loop.v:177``
      - ``assign lookup_en[0] = iss_la_valid;``
      - ``assign lookup_en[1] = iss_la_valid;``
      - ``unit-loop-gear``
    * - m08
      - sha
      - control
-     - ``sd_sha_slot.v:207``
+     - ``sd_sha_slot.v:216``
      - ``sha_buf_last_q <= dsp_blk_last;``
      - ``sha_buf_last_q <= 1'b0;``
      - ``unit-sha``
    * - m09
      - record
      - control
-     - ``sd_record.v:473``
+     - ``sd_record.v:508``
      - ``wire pipe_quiet = !(pick_valid_q || fmt_valid_q || prep_valid_q || out_valid_q || skip_pending_q || rec_free_valid);``
      - ``wire pipe_quiet = !(pick_valid_q || fmt_valid_q || out_valid_q || skip_pending_q || rec_free_valid);``
      - ``unit-record``
    * - m10
      - staging
      - control
-     - ``sd_staging.v:148``
+     - ``sd_staging.v:150``
      - ``tok_valid_q <= reg_abort_valid;``
      - ``tok_valid_q <= 1'b0;``
      - ``unit-staging``
@@ -221,14 +238,14 @@ ingress, two each in loop and record, and one in regs.
    * - m12
      - record
      - control
-     - ``sd_record_table.v:222``
+     - ``sd_record_table.v:216``
      - ``end else if (take_pop) begin``
      - ``end else if (!(take_pop)) begin``
      - ``unit-record``
    * - m13
      - staging
      - control
-     - ``sd_staging.v:137``
+     - ``sd_staging.v:139``
      - ``s1_final_q <= lp_out_final;``
      - ``s1_final_q <= 1'b0;``
      - ``unit-staging``
@@ -249,42 +266,42 @@ ingress, two each in loop and record, and one in regs.
    * - m16
      - staging
      - data
-     - ``sd_dispatch.v:481``
+     - ``sd_dispatch.v:514``
      - ``dsp_app0_tag <= tag_a;``
      - ``dsp_app0_tag <= {SD_TAG_W{1'b0}};``
      - ``unit-staging``
    * - m17
      - staging
      - data
-     - ``sd_staging.v:136``
+     - ``sd_staging.v:138``
      - ``s1_nbytes_q <= lp_out_nbytes;``
      - ``s1_nbytes_q <= {SD_NBYTES_W{1'b0}};``
      - ``unit-staging``
    * - m18
      - staging
      - data
-     - ``sd_staging.v:138``
+     - ``sd_staging.v:140``
      - ``s1_base_q <= lp_out_base;``
      - ``s1_base_q <= {SD_OFFSET_W{1'b0}};``
      - ``unit-staging``
    * - m19
      - loop
      - data
-     - ``sd_loop.v:109``
+     - ``sd_loop.v:111``
      - ``limit2_min_q <= reg_min_size - TWO;``
      - ``limit2_min_q <= reg_min_size;``
      - ``unit-loop-rabin``
    * - m20
      - staging
      - data
-     - ``sd_staging.v:239``
+     - ``sd_staging.v:241``
      - ``used_words = rsv_words - rel_d[s];``
      - ``used_words = rsv_words;``
      - ``unit-staging``
    * - m21
      - staging
      - data
-     - ``sd_block_builder.v:340``
+     - ``sd_block_builder.v:344``
      - ``wire [SD_LEN_W+2:0] bit_length = {form_len_q, 3'b000};``
      - ``wire [SD_LEN_W+2:0] bit_length = {form_len_q, 3'b001};``
      - ``unit-staging``
@@ -312,14 +329,14 @@ ingress, two each in loop and record, and one in regs.
    * - m25
      - regs
      - data
-     - ``sd_regs.v:271``
+     - ``sd_regs.v:284``
      - ``config_q    <= config_d;``
      - ``config_q    <= 1'b0;``
      - ``unit-regs-rabin``
    * - m26
      - staging
      - data
-     - ``sd_dispatch.v:261``
+     - ``sd_dispatch.v:270``
      - ``tok_return = {COUNT_W{1'b0}};``
      - ``tok_return = {COUNT_W{1'b1}};``
      - ``unit-staging``
@@ -507,7 +524,8 @@ run. All nine were killed, and the index baseline took 318 s.
 Survivors
 ---------
 
-m03 is waived because it cannot change anything seen at the staging ports.
+m03 is waived, and it is listed with its reason in ``dv/mutants/waivers.tsv``,
+because it cannot change anything seen at the staging ports.
 The mutant lets the block builder request a ring read for a job with no words
 left. Such a job has a fill of zero (the padding-only block after a block of
 56 to 63 data bytes, or the final block of a chunk whose length is a multiple
@@ -519,7 +537,11 @@ read and a new value in ``rd_stream_q``, and every real read sets
 changes a port of the builder and the read registers of the ring RAMs, so the
 two designs only agree at the staging outputs. A staging checker that asserts
 every ring read addresses a word holding staged bytes of its stream could
-still kill it, when such a job ends at the write position of its stream.
+still kill it, when such a job ends at the write position of its stream. The
+reason was checked again after the block builder began to hold a chunk's
+final block for the previous chunk of its stream. That change decides only
+which slots may take the read port, and a job with a fill of zero still reads
+no ring bytes.
 
 m31 survived the first run. The mutant frees a write-back entry that reaches
 ``WB_POST`` when the poster does not take it in that cycle, so the entry can
