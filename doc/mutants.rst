@@ -379,18 +379,26 @@ whole table.
 Results
 -------
 
-Every row was last run after the second draw, and the runner's baseline
-passed on all eight targets. 28 of the 30 mutants were killed and two
-survived. An earlier run of the first draw gave the same verdicts for the 29
-rows that are still in the table. A killed mutant is listed with one failing test and
-the check that tripped, so ``index_chain`` stands for whichever index test
-came first by name. The time covers copying, building and running one mutant.
-The runs shared a loaded eight-core machine, two runners at a time with four
-compile jobs each, so an unloaded machine will be faster. The baselines took
-36 s (regs) to 212 s (index) each. The nine index rows were run again after
-the read ID pool went in (``make mutants`` with those ids, one runner with two
-compile jobs, load average about 15), and their times and checks are from that
-run. All nine were killed, and the index baseline took 318 s.
+The whole table was run with ``make mutants MUTANT_JOBS=2 JOBS=1`` at commit
+``c06ad5f``, and the run ended with ``29 passed, 0 failed, 1 waived``. The
+runner's baseline passed on all eight targets. 29 of the 30 mutants were
+killed, and m03 survived and is waived. Every kill came from the named test's own
+check, an assertion of a bound checker or the bench's cycle watchdog (``no
+progress``), and no row was decided by a build error or a time-out. A killed
+mutant is listed with its first failing test and the check that tripped, so
+``index_chain`` stands for whichever index test came first by name.
+
+The time of a row covers copying, building and running one mutant. Two
+runners shared a loaded eight-core machine (load average about 20) with one
+compile job each, so an unloaded machine will be faster. The baselines took
+320 s (ingress) to 1432 s (sha) each, and the whole run took 92 minutes of
+wall time and 101 minutes of CPU time.
+
+Before that run, the five rows whose file had changed since their last run
+were run on their own at commit ``ab62a08`` with
+``make mutants MUTANTS="m03 m09 m12 m21 m25" MUTANT_JOBS=2 JOBS=1``. m09, m12,
+m21 and m25 were killed by the same checks as below, and m03 survived and was
+waived.
 
 .. list-table::
    :header-rows: 1
@@ -402,124 +410,124 @@ run. All nine were killed, and the index baseline took 318 s.
      - Time
    * - m01
      - killed
-     - ``ingress_random_rabin``, stream 9 beat nbytes 5 final 0, expected 8 0 (cycle 16)
-     - 55 s
+     - ``ingress_random_rabin``, assertion ``a_queue_order``
+     - 119 s
    * - m02
      - killed
      - ``index_chain``, write to 10000080 beat 0 strobes 00ff, expected 0000
-     - 174 s
+     - 229 s
    * - m03
-     - survived
-     - all tests passed
-     - 108 s
+     - waived
+     - all tests passed, waived (see Survivors)
+     - 236 s
    * - m05
      - killed
      - ``index_chain``, assertion ``a_follower_waits``
-     - 119 s
+     - 229 s
    * - m06
      - killed
      - ``index_chain``, assertion ``a_idle_settled``
-     - 147 s
+     - 277 s
    * - m07
      - killed
      - ``unit-loop-gear``, stream 2 beat 0 hash 5a4524d8a263e029, model 987ba4b4d6348529
-     - 35 s
+     - 125 s
    * - m08
      - killed
      - ``unit_sha``, no progress (cycle 4005)
-     - 93 s
+     - 435 s
    * - m09
      - killed
      - ``unit-record``, rec_idle with 1 tags held
-     - 23 s
+     - 83 s
    * - m10
      - killed
      - ``staging_abort_slot``, sd_staging_checker: stream 0 reserves 504 words
-     - 71 s
+     - 174 s
    * - m11
      - killed
      - ``index_chain``, write to 10000080 beat 0 strobes ff00, expected 0000
-     - 88 s
+     - 184 s
    * - m12
      - killed
      - ``unit-record``, stream 8 tag 12 beat 0: 0000eb4f00000864, expected 0000000000000801
-     - 28 s
+     - 90 s
    * - m13
      - killed
      - ``staging_ring_full``, stream 0: node kind 0, want END (cycle 12481)
-     - 36 s
+     - 202 s
    * - m14
      - killed
      - ``index_chain``, assertion ``a_write_id_free``
-     - 82 s
+     - 230 s
    * - m15
      - killed
      - ``index_chain``, insert into bucket 10000180 does not follow its control word 1
-     - 88 s
+     - 240 s
    * - m16
      - killed
      - ``staging_ring_full``, tag 0 appended while in use (cycle 3849)
-     - 106 s
+     - 215 s
    * - m17
      - killed
      - ``staging_ring_full``, sd_staging_checker: stream 0 write pointer passed its reservation
-     - 206 s
+     - 174 s
    * - m18
      - killed
      - ``staging_ring_full``, stream 0: node offset 1 count 0, want 3833 and 0 (cycle 3849)
-     - 173 s
+     - 185 s
    * - m19
      - killed
      - ``unit-loop-rabin``, stream 13 beat 255 cut 0, model 1 (pos 7 len 2048)
-     - 112 s
+     - 107 s
    * - m20
      - killed
-     - ``staging_ring_full``, no progress (cycle 37762)
-     - 184 s
+     - ``staging_ring_full``, no progress (cycle 37768)
+     - 176 s
    * - m21
      - killed
-     - ``staging_ring_full``, chunk 0 (stream 0 offset 0 length 3833) block 60 byte 63 is c9, want c8 (cycle 7761)
-     - 200 s
+     - ``staging_ring_full``, chunk 0 (stream 0 offset 0 length 3833) block 60 byte 63 is c9, want c8 (cycle 7767)
+     - 167 s
    * - m22
      - killed
      - ``unit_sha``, digest of tag 51 (length 0) is 017e544c4e1ea88042177ac9a9b5986062d0da19c09eb8d366dd5d1d05db7bed, expected 55b852781b9995a44c939b64
-     - 274 s
+     - 386 s
    * - m23
      - killed
-     - ``ingress_random_rabin``, stream 9 beat data 5c0d7f227454745c, expected b8e538b351a56be3 (cycle 16)
-     - 62 s
+     - ``ingress_random_rabin``, assertion ``a_byte_order``
+     - 100 s
    * - m24
      - killed
      - ``unit_sha``, digest of tag 51 (length 0) is d5f1daa5c8b7ff0413acfbfab404ea87c1097b2504f3d6b388d3e9207473bf7d, expected 55b852781b9995a44c939b64
-     - 345 s
+     - 334 s
    * - m25
      - killed
      - ``unit-regs-rabin``, write 0x020 data 00001000 strb f: pslverr 0, expected 1
-     - 85 s
+     - 78 s
    * - m26
      - killed
-     - ``staging_ring_full``, unit not idle at the end (cycle 61502)
-     - 111 s
+     - ``staging_ring_full``, unit not idle at the end (cycle 61510)
+     - 130 s
    * - m27
      - killed
      - ``index_chain``, DUPLICATE tag 15 with locator ffffffffffff02
-     - 96 s
+     - 146 s
    * - m28
      - killed
      - ``unit_sha``, digest of tag 51 (length 0) is 78a36fe009cc3434b52db30cf61a288c721d822cb05158ae4aed2c54839cc9ab, expected 55b852781b9995a44c939b64
-     - 299 s
+     - 311 s
    * - m29
      - killed
      - ``index_chain``, assertion ``a_result_owed``
-     - 77 s
+     - 135 s
    * - m30
      - killed
      - ``ingress_random_rabin``, stream 9 state ffffffffffffffff/0/0, expected 0000000000000000/0/0 (cycle 16)
-     - 54 s
+     - 68 s
    * - m31
-     - killed after the new check (survived the first run)
-     - ``index_chain``, ``sd_index_wb_checker`` assertion ``a_post_frees``
-     - 77 s
+     - killed
+     - ``index_chain``, assertion ``a_post_frees``
+     - 122 s
 
 Survivors
 ---------
