@@ -5,9 +5,10 @@ Code coverage
 the top-level testbench of both builds and the index engine bench with
 Verilator's coverage counters, runs every top-level test and every index
 test on seed 1, merges the counts with ``verilator_coverage`` and checks the
-figures for the files under ``rtl/``. The same run counts the cover points of
-the test plan. The target fails when a figure is under 90%, a cover point was
-never reached, a test failed or an exclusion no longer holds.
+figures for the files under ``rtl/``. Each build is checked on its own
+top-level tests, and all runs are checked together. The same run counts the
+cover points of the test plan. The target fails when a figure is under 90%, a
+cover point was never reached, a test failed or an exclusion no longer holds.
 
 What is counted
 ---------------
@@ -31,10 +32,19 @@ RAM wrappers and ``sd_gear_step.v`` do not appear in the tables. Toggle,
 expression and FSM coverage are not measured.
 
 A point is one place in the source. Verilator keeps a separate counter for
-each parameter set of a module, and each build and bench writes its own file.
-We merge them, and a point counts as hit when any instance in any of the runs
-reached it. Bench code gets no line or branch counters
-(``dv/coverage/coverage.vlt``).
+each parameter set of a module, and each test writes its own file. A point
+counts as hit when any instance reached it in any of the runs being merged.
+We merge three ways:
+
+* the Rabin build, from its own top-level tests only,
+* the Gear build, from its own top-level tests only,
+* all runs, both builds and the index bench together.
+
+A build's figures count only the points that exist in that build, so the
+Gear step and the code under ``ifdef SD_BUILD_GEAR`` are in the Gear figures
+and not in the Rabin ones. The index bench is left out of both build figures,
+because it runs one unit outside the top level. Bench code gets no line or
+branch counters (``dv/coverage/coverage.vlt``).
 
 The index bench is in the run for one cover point, ``c_equal_retiring``, which
 no top-level test reaches. In the run below it adds no line or branch that the
@@ -59,14 +69,17 @@ Running it
    * - File
      - Contents
    * - ``report.txt``
-     - test verdicts, figures per file, unit and total, exclusions, uncovered
-       places, cover point counts and the verdict
+     - test verdicts, figures per file, figures per unit and total for each
+       build and for all runs, exclusions, uncovered places, cover point
+       counts per build and the verdict
    * - ``annotate/``
      - each RTL file with a point missed, annotated by ``verilator_coverage``
    * - ``rtl.info``
      - the RTL counts in lcov format, for ``genhtml``
    * - ``dat/``, ``logs/``
      - the counts and log of each test
+   * - ``merged*.dat``
+     - the merged counts of all runs and of each build
 
 ``dv/coverage/coverage.py`` runs the tests through ``dv/bin/run_test.sh`` and
 reads the merged file. With ``--no-run`` it reports again on the data already
@@ -76,8 +89,11 @@ the target, but its counts are then missing from the figures.
 The target passes when all of these hold:
 
 * the line and branch figures of every unit (a folder of ``rtl/``) and of
-  ``rtl/`` as a whole are at least 90% (``COV_MIN``),
-* every cover point was reached at least once,
+  ``rtl/`` as a whole are at least 90% (``COV_MIN``), for each build and for
+  all runs,
+* every cover point in the data was reached at least once, every cover point
+  named in the table below is in the data, and those of the top-level cover
+  module were reached on each build,
 * every test passed and wrote its counts,
 * every exclusion still finds its text on its line, removes at least one
   point, and none of the points it removes was reached.
@@ -89,7 +105,9 @@ The corner cases of the requirements, and the stress conditions that the
 tests are meant to create, are cover properties in
 ``dv/coverage/sd_cover_points.sv``. That module is bound to ``sd_top`` in the
 coverage build only. The cover properties of the bound unit checkers count as
-well (``cover_*`` in the loop checker and ``c_*`` in the index checker).
+well (``cover_*`` in the loop checker and ``c_*`` in the index checker). The
+check takes the names of the test plan from the first column of the table
+below, so a point that is renamed or dropped from the design fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -111,6 +129,9 @@ well (``cover_*`` in the loop checker and ``c_*`` in the index checker).
      - a cut at MAX on a matching byte, reported as MATCH
    * - ``c_merge``
      - a digest merged into an entry in flight (equal chunks close together)
+   * - ``c_equal_retiring``
+     - an equal digest that meets an entry in flight in the cycle the entry
+       retires (index checker, reached by the index bench)
    * - ``c_abort_loop_and_slot``
      - an abort of a stream with beats in the loop and its open chunk in a
        hash slot
@@ -157,7 +178,10 @@ code fails the run. There are three, all for defensive code.
        list reads only entries already stored, so its two pointers differ
        whenever both ports are enabled. The link RAM of the result poster is
        written at the tail of a live entry and read along the chain of a
-       retired one, and a tag is in one chain only.
+       retired one, and a tag is in one chain only. The record locator RAM is
+       written with a result and read when a record is picked, and the record
+       checker asserts that the two addresses differ
+       (``a_locator_no_collision``).
    * - ``sd_index_probe.v`` line 155, ``default`` item
      - ``state_q`` is reset to PROBE_FREE and only ever loaded with one of the
        six named states, so codes 6 and 7 never occur.
@@ -168,68 +192,97 @@ code fails the run. There are three, all for defensive code.
 Results
 -------
 
-The figures below come from ``make -j3 coverage`` on seed 1: 37 top-level
-tests on each build and 10 index bench tests, all passing. The three excluded
-points are left out of the counts. A unit is a folder of ``rtl/``, so the
-register block is part of ``record``. The run took seven minutes on a shared
-8-core machine, about half of it to build the three simulators.
+The figures below come from ``make -j2 coverage COV_JOBS=3`` at commit
+``c06ad5f`` on seed 1: 39 top-level tests on each build and 10 index bench
+tests, all passing, and every cover point reached. The three excluded points
+are left out of the counts. A unit is a folder of ``rtl/``, so the register
+block is part of ``record``. The run took 68 minutes of wall time and 44
+minutes of CPU time on a shared 8-core machine under a load of about 20, most
+of it to build the three simulators.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 12 19 12
+   :widths: 16 14 14 14 14 14 14
 
    * - Unit
-     - Lines hit/total
-     - Lines
-     - Branches hit/total
-     - Branches
+     - Rabin lines
+     - Rabin branches
+     - Gear lines
+     - Gear branches
+     - All lines
+     - All branches
    * - common
-     - 3/3
-     - 100.0%
-     - 11/11
-     - 100.0%
+     - 3/3 (100.0%)
+     - 11/11 (100.0%)
+     - 3/3 (100.0%)
+     - 11/11 (100.0%)
+     - 3/3 (100.0%)
+     - 11/11 (100.0%)
    * - index
-     - 127/127
-     - 100.0%
-     - 228/228
-     - 100.0%
+     - 133/133 (100.0%)
+     - 236/236 (100.0%)
+     - 133/133 (100.0%)
+     - 234/236 (99.2%)
+     - 133/133 (100.0%)
+     - 236/236 (100.0%)
    * - ingress
-     - 58/58
-     - 100.0%
-     - 112/112
-     - 100.0%
+     - 58/58 (100.0%)
+     - 112/112 (100.0%)
+     - 53/53 (100.0%)
+     - 100/100 (100.0%)
+     - 58/58 (100.0%)
+     - 112/112 (100.0%)
    * - loop
-     - 18/18
-     - 100.0%
-     - 40/40
-     - 100.0%
+     - 15/15 (100.0%)
+     - 36/36 (100.0%)
+     - 14/14 (100.0%)
+     - 38/38 (100.0%)
+     - 18/18 (100.0%)
+     - 40/40 (100.0%)
    * - record
-     - 135/136
-     - 99.3%
-     - 113/114
-     - 99.1%
+     - 138/144 (95.8%)
+     - 116/120 (96.7%)
+     - 143/144 (99.3%)
+     - 116/120 (96.7%)
+     - 144/144 (100.0%)
+     - 120/120 (100.0%)
    * - sha
-     - 96/96
-     - 100.0%
-     - 54/54
-     - 100.0%
+     - 96/96 (100.0%)
+     - 54/54 (100.0%)
+     - 96/96 (100.0%)
+     - 54/54 (100.0%)
+     - 96/96 (100.0%)
+     - 54/54 (100.0%)
    * - staging
-     - 79/79
-     - 100.0%
-     - 181/184
-     - 98.4%
+     - 79/79 (100.0%)
+     - 181/184 (98.4%)
+     - 79/79 (100.0%)
+     - 180/184 (97.8%)
+     - 79/79 (100.0%)
+     - 181/184 (98.4%)
    * - all of ``rtl/``
-     - 516/517
-     - 99.8%
-     - 739/743
-     - 99.5%
+     - 522/528 (98.9%)
+     - 746/753 (99.1%)
+     - 521/522 (99.8%)
+     - 733/743 (98.7%)
+     - 531/531 (100.0%)
+     - 754/757 (99.6%)
+
+Each build alone misses a few points that the other build reaches. The
+register file has three ``GEAR_BUILD ? ... : SEL_NONE`` selects, and each
+build reaches only its own arm of them. The Rabin build also never reaches
+the Gear table registers, which it refuses. The Gear build on seed 1 misses
+two rare ``else`` arms of the index engine (``sd_index_probe.v`` line 151 and
+``sd_index_wb.v`` line 175), two branches of the record order list
+(``sd_record.v`` lines 487 and 493) and one of dispatch (``sd_dispatch.v``
+line 417), all of which the Rabin tests reach.
 
 Uncovered points
 ----------------
 
-Every unit is above target. The points still missed are rare cases of the
-abort path, and each has a unit bench test that reaches it. They need a
-top-level test that lines up the same events.
+Every unit is above target on each build. The three points that no run
+reaches belong to one rare case of the abort path, which the staging bench
+reaches. A top-level test would have to line up the same events.
 
 .. list-table::
    :header-rows: 1
@@ -245,13 +298,6 @@ top-level test that lines up the same events.
      - Every hash slot busy with long chunks of other streams, a new chunk
        opened on one more stream, and that stream aborted before a slot
        frees. The staging bench reaches it in ``abort_fifo``.
-   * - ``sd_record.v`` lines 458 and 464
-     - A dropped node reaches the head of the order list in the cycle in
-       which another record sends its last beat, so its tag is freed a cycle
-       later.
-     - Aborts of several streams while records of other streams are sent
-       under ``m_axis_tready`` back-pressure, over several seeds. The record
-       bench reaches it.
 
 Run time in CI
 --------------
