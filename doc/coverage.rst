@@ -252,3 +252,30 @@ top-level test that lines up the same events.
      - Aborts of several streams while records of other streams are sent
        under ``m_axis_tready`` back-pressure, over several seeds. The record
        bench reaches it.
+
+Seed sweep
+----------
+
+CI and the coverage run start every top-level test on seed 1. Before a
+release we also run the random tests on other seeds with ``make sweep``,
+which is not part of CI:
+
+.. code-block:: sh
+
+   make -j2 JOBS=2 sweep
+   make -j2 JOBS=2 sweep SWEEP_SEEDS="21 22" SWEEP_TESTS="aborts collide"
+
+By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of every test that draws
+its data, sizes or timing at random (``SWEEP_TESTS``): ``single_random``,
+``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
+``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
+``index_errors``, ``free_empty`` and the sixteen register, counter,
+interrupt, reset and abort tests. Each test runs on both builds
+(``SWEEP_BUILDS``) with the simulators of the top-level tests, which are
+built one after the other. The runs go seed by seed, so a sweep that is
+stopped early has covered every test on the same seeds. A run named
+``top_gear_aborts_seed7`` runs ``aborts`` on the Gear build with seed 7 and
+leaves its verdict in ``results/top_gear_aborts_seed7`` and its log in
+``logs/`` under the build folder. The target prints the counts at the end
+and fails when any run failed or left no verdict. A run listed in the
+known-failures list counts as a known failure there and does not fail it.
