@@ -282,5 +282,5 @@ known-failures list counts as a known failure there and does not fail it.
 
 Before release 1.0 we ran ``make -j2 JOBS=2 sweep`` on seeds 2 to 12, which
 is 28 tests on both builds at 11 seeds, or 616 runs. All 616 passed. The
-default seeds 13 to 20 were not run. Two simulations at a time took about
-95 minutes on the shared 8-core machine.
+default seeds 13 to 20 were not run. With two simulations at a time the runs
+took about 100 minutes on the shared 8-core machine.
