@@ -265,12 +265,14 @@ which is not part of CI:
    make -j2 JOBS=2 sweep
    make -j2 JOBS=2 sweep SWEEP_SEEDS="21 22" SWEEP_TESTS="aborts collide"
 
-By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of every test that draws
-its data, sizes or timing at random (``SWEEP_TESTS``): ``single_random``,
+By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
+(``SWEEP_TESTS``): ``single_random``,
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
 ``index_errors``, ``free_empty`` and the sixteen register, counter,
-interrupt, reset and abort tests. Each test runs on both builds
+interrupt, reset and abort tests. The other top-level tests
+(``final_lengths``, ``second_pass`` and the performance tests) draw at random
+too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are
 built one after the other. The runs go seed by seed, so a sweep that is
 stopped early has covered every test on the same seeds. A run named
