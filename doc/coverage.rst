@@ -282,7 +282,8 @@ leaves its verdict in ``results/top_gear_aborts_seed7`` and its log in
 and fails when any run failed or left no verdict. A run listed in the
 known-failures list counts as a known failure there and does not fail it.
 
-Before release 1.0 we ran ``make -j2 JOBS=2 sweep`` on seeds 2 to 12, which
-is 28 tests on both builds at 11 seeds, or 616 runs. All 616 passed. The
-default seeds 13 to 20 were not run. With two simulations at a time the runs
-took about 100 minutes on the shared 8-core machine.
+Before release 1.0 we ran ``make -j2 JOBS=2 sweep`` on seeds 2 to 14, which
+is 28 tests on both builds at 13 seeds, or 728 runs. All 728 passed. The
+default seeds 15 to 20 were not run. With two simulations at a time the runs
+took about two hours on the shared 8-core machine. ``final_lengths`` and
+``second_pass`` also passed on seeds 2 to 6 on both builds (20 runs).
