@@ -285,5 +285,5 @@ known-failures list counts as a known failure there and does not fail it.
 Before release 1.0 we ran ``make -j2 JOBS=2 sweep`` on seeds 2 to 14, which
 is 28 tests on both builds at 13 seeds, or 728 runs. All 728 passed. The
 default seeds 15 to 20 were not run. With two simulations at a time the runs
-took about two hours on the shared 8-core machine. ``final_lengths`` and
+took about 110 minutes on the shared 8-core machine. ``final_lengths`` and
 ``second_pass`` also passed on seeds 2 to 6 on both builds (20 runs).
