@@ -66,35 +66,45 @@ Results
      - Flops
      - Macros
    * - Rabin
-     - 4268c66
-     - +233.8 ps
+     - e7f0f2d
+     - +230.4 ps
      - 0
-     - 457,300
-     - 75,708
-     - 19
+     - 458,927
+     - 75,487
+     - 20
    * - Gear
-     - 4268c66
-     - +113.1 ps
+     - e7f0f2d
+     - +183.7 ps
      - 0
-     - 454,314
-     - 76,042
-     - 26
+     - 456,803
+     - 75,821
+     - 27
 
 Figures are from ``make synth``. Cells include the macros. No path fails in
-either build. On a loaded machine the Rabin run took 37 minutes and the Gear run
-49 minutes, nearly all of it in ABC mapping, and each peaked at 1.9 GB of
-memory.
+either build. The sources of commit e7f0f2d are those of release 1.0. On a
+machine shared with two layout runs the Rabin run took 121 minutes and the
+Gear run 64 minutes, nearly all of it in ABC mapping, and each peaked at 1.9
+GB of memory. Before the index read ID pool and the record locator RAM (commit
+4268c66) the figures were +233.8 ps and 457,300 cells for Rabin, and +113.1 ps
+and 454,314 cells for Gear.
 
 In the Rabin build the worst path starts at the stream register of the first
 staging stage (``u_staging.s1_stream_q``) and ends at a write data pin of a ring
-RAM (``wd_in``). It arrives at 1455 ps of the 1689 ps left after the macro's
-setup time.
+RAM (``wd_in``). It arrives at 1459 ps of the 1689 ps left after the macro's
+setup time. The stream register fans out through a chain of eleven buffers to
+the sixteen rings, and the last gate drives sixteen macro pins.
 
-In the Gear build the worst path starts at the stream register of the issue
-stage (``u_issue.iss_stream``), which selects the hash that stage 0 takes from
-``lp_out`` for a stream's next beat, and runs through the 64-bit Gear add into
-the hash register after stage 1 (``u_loop.g_stage[1].prev_hash``). It arrives
-at 1607 ps of the 1720 ps available.
+In the Gear build the worst path runs inside dispatch, from the held tag flags
+(``u_staging.u_dispatch.held_tags_q``) to the token return register
+(``tok_return_q``), and arrives at 1521 ps of the 1705 ps available. At commit
+4268c66 the Gear build's worst path ran from the issue stage's stream register
+through the 64-bit Gear add into the hash register after loop stage 1, with
++113.1 ps. That path is unchanged in the RTL and now has more slack than the
+dispatch path, because ABC maps the whole netlist afresh.
+
+The index's path from RLAST back to the AR register (a read ID returned at
+RLAST is taken by the next read in the same cycle) is timed in both netlists,
+so it has at least the worst slack of its build.
 
 Cells per unit
 --------------
