@@ -123,9 +123,10 @@ case, and says so where none does yet.
      - serious if synthesis confirms
      - The table address is issued two stages ahead and the word is registered
        before the add.
-     - make synth of the Gear build: its worst path runs through the Gear add
-       into the stage 1 hash register with +113.1 ps of slack at the slow
-       corner; make pnr run loop_gear: +234.3 ps setup at WC after layout (the
+     - make synth of the Gear build: the path through the Gear add into the
+       stage 1 hash register was the worst at the earlier sources, with
+       +113.1 ps of slack at the slow corner, and at the release sources the
+       whole build has +183.7 ps; make pnr run loop_gear: +234.3 ps setup at WC after layout (the
        run misses BC hold by 1.6 ps at a Gear table macro pin, a matter of the
        clock tree and hold repair that the layout document describes)
    * - R13
