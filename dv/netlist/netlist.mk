@@ -28,16 +28,39 @@ netlist-x: netlist-inputs
 	dv/bin/run_test.sh netlist_$(NETLIST_BUILD)_x $(NETLIST_TIMEOUT) \
 	  /usr/bin/time -v -o $(NETLIST_DIR)/x_run.time vvp -n $(NETLIST_DIR)/x_sim
 
-# The top-level testbench against the netlist, without the bound checkers
-$(NETLIST_DIR)/obj/Vsd_tb_top: $(BUILD)/top_$(NETLIST_BUILD)/libsd_model.a $(NETLIST) $(NETLIST_TB_SRCS) | netlist-inputs
-	/usr/bin/time -v -o $(NETLIST_DIR)/compile.time $(VERILATOR) $(VSIM_FLAGS) --top-module sd_tb_top \
-	  -Wno-SPECIFYIGN --timescale 1ns/1ps -Idv/tb -Idv/model +define+SD_NETLIST +define+$(NETLIST_DEFINE) \
-	  $(NETLIST) $(NETLIST_CELL_DIR)/*RVT*.v $(NETLIST_CELL_DIR)/empty.v $(NETLIST_MODELS) \
-	  $(NETLIST_TB_SRCS) $(abspath $<) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" -Mdir $(NETLIST_DIR)/obj
+# The top-level testbench against the netlist, without the bound checkers.
+# NETLIST_CELLS=liberty flattens the netlist into the Liberty cell functions
+# first, for the reason given at the unit harness below. NETLIST_VMEM caps the
+# virtual memory of each tool in the build, in KiB.
+NETLIST_CELLS ?= models
+NETLIST_VMEM ?= 10000000
 
-netlist-test: $(NETLIST_DIR)/obj/Vsd_tb_top
-	BUILD=$(BUILD) dv/bin/run_test.sh netlist_$(NETLIST_BUILD)_$(NETLIST_TEST) $(NETLIST_TIMEOUT) \
-	  /usr/bin/time -v -o $(NETLIST_DIR)/run.time $< +TEST=$(NETLIST_TEST) \
+# The flat netlist becomes about 160 C++ files of 10,000-line functions, which
+# g++ takes over a minute each to compile at -O1 and a few seconds at -O0.
+NETLIST_VFLAGS ?= -CFLAGS -O0
+NETLIST_TEST_NAME := $(NETLIST_BUILD)$(if $(filter liberty,$(NETLIST_CELLS)),_liberty)
+NETLIST_TEST_DIR := $(BUILD)/netlist_$(NETLIST_TEST_NAME)
+NETLIST_TEST_SRCS := $(if $(filter liberty,$(NETLIST_CELLS)),$(NETLIST_TEST_DIR)/netlist.v,\
+  $(NETLIST) $(NETLIST_CELL_DIR)/*RVT*.v $(NETLIST_CELL_DIR)/empty.v)
+
+$(BUILD)/netlist_$(NETLIST_BUILD)_liberty/netlist.v: $(NETLIST) dv/netlist/liberty_cells.tcl | netlist-inputs
+	@mkdir -p $(dir $@)
+	ulimit -v $(NETLIST_VMEM); NETLIST_IN=$< NETLIST_OUT=$@ NETLIST_TOP=sd_top SD_ROOT=$(CURDIR) \
+	  /usr/bin/time -v -o $(dir $@)liberty_cells.time \
+	  yosys -q -l $(dir $@)liberty_cells.log -c dv/netlist/liberty_cells.tcl
+
+$(NETLIST_TEST_DIR)/obj/Vsd_tb_top: $(BUILD)/top_$(NETLIST_BUILD)/libsd_model.a $(NETLIST_TEST_SRCS) \
+  $(NETLIST_TB_SRCS) | netlist-inputs
+	@mkdir -p $(dir $@)
+	ulimit -v $(NETLIST_VMEM); /usr/bin/time -v -o $(NETLIST_TEST_DIR)/compile.time \
+	  $(VERILATOR) $(VSIM_FLAGS) $(NETLIST_VFLAGS) --top-module sd_tb_top \
+	  -Wno-SPECIFYIGN --timescale 1ns/1ps -Idv/tb -Idv/model +define+SD_NETLIST +define+$(NETLIST_DEFINE) \
+	  $(NETLIST_TEST_SRCS) $(NETLIST_MODELS) \
+	  $(NETLIST_TB_SRCS) $(abspath $<) -LDFLAGS "-Wl,-u,tb_mem_read64 -lcrypto" -Mdir $(NETLIST_TEST_DIR)/obj
+
+netlist-test: $(NETLIST_TEST_DIR)/obj/Vsd_tb_top
+	BUILD=$(BUILD) dv/bin/run_test.sh netlist_$(NETLIST_TEST_NAME)_$(NETLIST_TEST) $(NETLIST_TIMEOUT) \
+	  /usr/bin/time -v -o $(NETLIST_TEST_DIR)/run.time $< +TEST=$(NETLIST_TEST) \
 	  +seed=$(TOP_SEED) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2
 
 # A smaller harness: one unit of the make synth-units netlist in place of its
@@ -45,7 +68,6 @@ netlist-test: $(NETLIST_DIR)/obj/Vsd_tb_top
 NETLIST_UNIT ?= sd_loop
 NETLIST_UNITS ?= $(BUILD)/synth_units/$(NETLIST_BUILD)/results/asap7/sd_top_$(NETLIST_BUILD)/base/1_2_yosys.v
 NETLIST_UNIT_SVA ?= dv/sva/$(NETLIST_UNIT)_checker.sv
-NETLIST_CELLS ?= models
 NETLIST_UNIT_NAME := $(NETLIST_BUILD)_$(NETLIST_UNIT)$(if $(filter liberty,$(NETLIST_CELLS)),_liberty)
 NETLIST_UNIT_DIR := $(BUILD)/netlist_$(NETLIST_UNIT_NAME)
 NETLIST_UNIT_RAW := $(BUILD)/netlist_$(NETLIST_BUILD)_$(NETLIST_UNIT)/unit.v
