@@ -198,20 +198,21 @@ Netlist tests
 -------------
 
 ``make netlist`` runs two tests on the netlist of ``make synth`` (the Rabin
-build unless ``NETLIST_BUILD=gear``). Both compile the netlist with the
-platform's cell models (``*RVT*.v`` and ``empty.v`` from the ASAP7 standard cell
-folder of the flow) and with our own models of the four RAM macros in
-``dv/netlist``. The macro models follow the Liberty pins of each macro and the
-behaviour of the RTL's own RAM models: read data holds while the macro is not
-enabled, is undefined after a write and, in the 1R1W register file, is
-undefined when the row being read is written in the same cycle. An unknown
-enable or address gives unknown read data and spoils every row it may have
-written.
+build unless ``NETLIST_BUILD=gear``, and ``NETLIST`` can name another netlist
+file): the reset check ``make netlist-x`` and the top-level test on the whole
+netlist, ``make netlist-test NETLIST_CELLS=liberty``. The RAM macros are
+simulated with our own models of the four macros in ``dv/netlist``. The macro
+models follow the Liberty pins of each macro and the behaviour of the RTL's own
+RAM models: read data holds while the macro is not enabled, is undefined after
+a write and, in the 1R1W register file, is undefined when the row being read is
+written in the same cycle. An unknown enable or address gives unknown read data
+and spoils every row it may have written.
 
-``make netlist-x`` starts the netlist in Icarus with every net and cell state
-unknown and no random initial values. The bench holds every input quiet
-(valid and ready low, data zero, no APB select), drives ``rst_n`` from unknown
-to low for eight cycles and releases it. Starting three cycles after the
+``make netlist-x`` starts the netlist in Icarus with the platform's cell models
+(``*RVT*.v`` and ``empty.v`` from the ASAP7 standard cell folder of the flow),
+with every net and cell state unknown and no random initial values. The bench
+holds every input quiet (valid and ready low, data zero, no APB select), drives
+``rst_n`` from unknown to low for eight cycles and releases it. Starting three cycles after the
 release, when the synchronized reset has risen, it samples ten control outputs
 at every falling clock edge for 600 cycles and fails on any X or Z:
 ``s_axis_tready``, ``m_axis_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
@@ -228,12 +229,6 @@ performance test fails at once on a netlist. The netlist starts from random
 state (``--x-initial unique`` and ``+verilator+rand+reset+2``), as the RTL
 tests do.
 
-The whole netlist is too large for Verilator on this machine, so ``make
-netlist`` runs ``make netlist-unit`` instead. It takes one unit
-(``NETLIST_UNIT``, ``sd_loop`` by default) from the netlist of ``make
-synth-units``, puts it in place of that unit's RTL and runs the same test with
-the rest of the block and every other bound checker in RTL.
-
 Verilator 5.052 cannot run the platform's flop models correctly. They are
 built on sequential UDP tables (``altos_dff`` and its relatives), and Verilator
 turns every row of such a table into a blocking assignment in one block that
@@ -247,17 +242,36 @@ Whether a given pair races depends on the order Verilator picks, which is why
 the loop netlist leaves the RTL's path within a few beats in Verilator and not
 in Icarus. We found no Verilator option that changes this.
 
-``make netlist-unit NETLIST_CELLS=liberty`` therefore simulates the unit with
-cell functions taken from the Liberty instead of the cell models. Yosys reads
-the slow-corner RVT Liberty files that static timing also reads, reads the
-unit's netlist with the RAM macros as black boxes, flattens every cell into
-its function and writes a plain netlist, in which each flop is an ``always``
-block with nonblocking assignments (``dv/netlist/liberty_cells.tcl``). The
-macros are still simulated with our models from ``dv/netlist``. This checks
-the logic of the synthesized netlist but not the cell models themselves, and
-timing is ignored in both cases. The test of this variant is named with
-``_liberty`` after the unit (``netlist_rabin_sd_loop_liberty_single_random``),
-and its build goes to a folder of the same suffix.
+With ``NETLIST_CELLS=liberty`` the netlist is therefore simulated with cell
+functions taken from the Liberty instead of the cell models. Yosys reads the
+slow-corner RVT Liberty files that static timing also reads, reads the netlist
+with the RAM macros as black boxes, flattens every cell into its function and
+writes one plain module, in which each flop is an ``always`` block with
+nonblocking assignments (``dv/netlist/liberty_cells.tcl``). The macros are
+still simulated with our models. This checks the logic of the synthesized
+netlist but not the cell models themselves, and timing is ignored in both
+cases. The test is named with ``_liberty`` after the build
+(``netlist_rabin_liberty_single_random``), and its build goes to a folder of
+the same suffix.
+
+The flat netlist of the whole block has over a million one-bit variables, and
+Verilator writes it as about 160 C++ files of functions with 10,000 to 20,000
+lines each. With the ``-O2`` of the RTL builds, g++ had finished none of its
+four compilation units after 17 minutes, nor at ``-O1`` after 20 minutes. A
+single file takes 65 seconds at ``-O1`` and six seconds at ``-O0``, so the
+netlist build adds ``-CFLAGS -O0`` (``NETLIST_VFLAGS``), which only slows the
+simulation. ``NETLIST_VMEM`` caps the virtual memory of Yosys and Verilator
+(10,000,000 KiB unless set), so a build that outgrows its share of the machine
+fails instead of crowding other jobs. With the platform's cell models the
+whole netlist is not usable in Verilator. Besides the race above, the build
+was still elaborating after 38 minutes at 4.9 GB and was stopped.
+
+To narrow a failure down, ``make netlist-unit`` takes one unit (``NETLIST_UNIT``,
+``sd_loop`` by default) from the netlist of ``make synth-units``, puts it in
+place of that unit's RTL and runs the same test with the rest of the block and
+every other bound checker in RTL. It takes ``NETLIST_CELLS=liberty`` in the same
+way, and the test is then named with ``_liberty`` after the unit
+(``netlist_rabin_sd_loop_liberty_single_random``).
 
 Outcome
 ~~~~~~~

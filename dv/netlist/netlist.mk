@@ -10,7 +10,8 @@ NETLIST_DEFINE = SD_BUILD_$(shell echo $(NETLIST_BUILD) | tr a-z A-Z)
 NETLIST_TB_SRCS := $(filter-out dv/sva/%,$(TOP_TB_SRCS))
 
 .PHONY: netlist netlist-x netlist-test netlist-inputs netlist-inputs-cells
-netlist: netlist-x netlist-unit
+netlist: netlist-x
+	$(MAKE) netlist-test NETLIST_CELLS=liberty
 
 netlist-inputs-cells:
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
