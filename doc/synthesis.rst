@@ -285,46 +285,82 @@ Outcome
      - Compile
      - Run
    * - ``make netlist-x``
-     - Rabin
+     - Rabin, e7f0f2d
+     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
+     - 1.2 min, 5.2 GB
+     - 4.6 min, 1.8 GB
+   * - ``make netlist-x``
+     - Gear, e7f0f2d
+     - not run, no netlist yet
+     -
+     -
+   * - ``make netlist-test NETLIST_CELLS=liberty``
+     - Rabin, e7f0f2d
+     - not run yet
+     - 4.7 min, 5.9 GB for the Liberty netlist, then Verilator
+     -
+   * - ``make netlist-test NETLIST_CELLS=liberty``
+     - Gear, e7f0f2d
+     - not run, no netlist yet
+     -
+     -
+   * - ``make netlist-test NETLIST_CELLS=liberty``
+     - Rabin, 4268c66
+     - not finished after 20 minutes
+     - 4.5 min, 5.8 GB for the Liberty netlist, then 13.0 min, 6.0 GB
+     - more than 20 min, 35 MB
+   * - ``make netlist-x``
+     - Rabin, 4268c66
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
      - 1.2 min, 5.2 GB
      - 3.9 min, 1.8 GB
    * - ``make netlist-x``
-     - Gear
+     - Gear, 4268c66
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
      - 1.3 min, 5.1 GB
      - 4.7 min, 1.8 GB
    * - ``make netlist-test``
-     - Rabin
+     - Rabin, 4268c66
      - not run, Verilator stopped after 38 minutes
      - more than 38 min, 4.9 GB
      -
    * - ``make netlist-unit``
-     - Rabin, ``sd_loop``
+     - Rabin, 4268c66, ``sd_loop``
      - fails, see below
      - 8.5 min, 0.9 GB
      - fails at cycle 341
    * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, ``sd_loop``
+     - Rabin, 4268c66, ``sd_loop``
      - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 2.2 min, 0.7 GB
      - 17 s
    * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, ``sd_index``
+     - Rabin, 4268c66, ``sd_index``
      - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 9.0 min, 1.4 GB
      - 67 s
    * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, ``sd_record``
+     - Rabin, 4268c66, ``sd_record``
      - not run, the netlist lacks the ``rec_evt_abort_stream`` port of the current RTL
      - stopped at elaboration
      -
 
-All runs are on the netlists of commit 4268c66. In the whole-netlist Verilator
-build, Verilator itself was still elaborating after 38 minutes of wall time
-(30 minutes of CPU time) at 4.9 GB, and no C++ had been written, so the build
-was stopped. The C++ compile of the 457,300 cells would have followed. The
-Gear netlist was not tried in Verilator.
+The commit is that of the synthesized sources. Compile figures are wall time
+and peak resident memory from ``/usr/bin/time``, on a machine shared with two
+layout runs and other builds, so wall times are long. The whole-netlist
+Verilator build of commit 4268c66 spent 83 s elaborating, 354 s converting and
+295 s in g++ at ``-O0``. Its peak memory is Verilator's, which holds its model
+while g++ runs. With the platform's cell models, Verilator was still
+elaborating the same netlist after 38 minutes (30 minutes of CPU time) at
+4.9 GB, and the build was stopped.
+
+The whole netlist of commit 4268c66 cannot run the current testbench, because
+its RTL predates the value of the ID register and the bring-up check fails on
+it. Its test was run from a copy of the sources of that commit, with the
+current ``dv/netlist`` and with the probe of the performance tests left out
+under ``SD_NETLIST`` as in the current testbench. On the RTL of commit e7f0f2d,
+``single_random`` with seed 1 passes with 84 chunks (66 new, 18 duplicate) in
+274,003 cycles and 22 seconds (``make top_rabin_single_random``).
 
 The ``sd_loop`` harness fails: in cycle 341, within the first beats of the
 test, the staging checker reports that the stream's write pointer passed its
