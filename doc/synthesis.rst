@@ -306,9 +306,9 @@ Outcome
      -
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Rabin, 4268c66
-     - not finished after 20 minutes
+     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 4.5 min, 5.8 GB for the Liberty netlist, then 13.0 min, 6.0 GB
-     - more than 20 min, 35 MB
+     - 24.8 min, 35 MB
    * - ``make netlist-x``
      - Rabin, 4268c66
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
@@ -358,9 +358,10 @@ The whole netlist of commit 4268c66 cannot run the current testbench, because
 its RTL predates the value of the ID register and the bring-up check fails on
 it. Its test was run from a copy of the sources of that commit, with the
 current ``dv/netlist`` and with the probe of the performance tests left out
-under ``SD_NETLIST`` as in the current testbench. On the RTL of commit e7f0f2d,
-``single_random`` with seed 1 passes with 84 chunks (66 new, 18 duplicate) in
-274,003 cycles and 22 seconds (``make top_rabin_single_random``).
+under ``SD_NETLIST`` as in the current testbench. It ran ``single_random`` with
+seed 1 at about 180 cycles per second, against 12,600 for the RTL. On the RTL
+of commit e7f0f2d, the same test and seed pass with the same 84 chunks in the
+same 274,003 cycles, in 22 seconds (``make top_rabin_single_random``).
 
 The ``sd_loop`` harness fails: in cycle 341, within the first beats of the
 test, the staging checker reports that the stream's write pointer passed its
