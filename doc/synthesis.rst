@@ -296,8 +296,8 @@ Outcome
      -
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Rabin, e7f0f2d
-     - not run yet
-     - 4.7 min, 5.9 GB for the Liberty netlist, then Verilator
+     - no result yet
+     - 4.7 min, 5.9 GB for the Liberty netlist, then 8.1 min in Verilator and 5.5 min in g++, 5.7 GB
      -
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Gear, e7f0f2d
@@ -350,7 +350,10 @@ and peak resident memory from ``/usr/bin/time``, on a machine shared with two
 layout runs and other builds, so wall times are long. The whole-netlist
 Verilator build of commit 4268c66 spent 83 s elaborating, 354 s converting and
 295 s in g++ at ``-O0``. Its peak memory is Verilator's, which holds its model
-while g++ runs. With the platform's cell models, Verilator was still
+while g++ runs. For commit e7f0f2d the build was stopped in g++ when the
+machine ran short of memory, and g++ was finished with ``make`` in the
+Verilator output folder, which frees Verilator's share. The figures are read
+from the file times and ``ps`` for that run. With the platform's cell models, Verilator was still
 elaborating the same netlist after 38 minutes (30 minutes of CPU time) at
 4.9 GB, and the build was stopped.
 
