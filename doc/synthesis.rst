@@ -291,9 +291,9 @@ Outcome
      - 4.6 min, 1.8 GB
    * - ``make netlist-x``
      - Gear, e7f0f2d
-     - not run, no netlist yet
-     -
-     -
+     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
+     - 1.2 min, 5.2 GB
+     - 4.3 min, 1.8 GB
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Rabin, e7f0f2d
      - no result yet
@@ -301,7 +301,7 @@ Outcome
      -
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Gear, e7f0f2d
-     - not run, no netlist yet
+     - not run
      -
      -
    * - ``make netlist-test NETLIST_CELLS=liberty``
