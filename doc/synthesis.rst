@@ -208,20 +208,21 @@ Netlist tests
 -------------
 
 ``make netlist`` runs two tests on the netlist of ``make synth`` (the Rabin
-build unless ``NETLIST_BUILD=gear``). Both compile the netlist with the
-platform's cell models (``*RVT*.v`` and ``empty.v`` from the ASAP7 standard cell
-folder of the flow) and with our own models of the four RAM macros in
-``dv/netlist``. The macro models follow the Liberty pins of each macro and the
-behaviour of the RTL's own RAM models: read data holds while the macro is not
-enabled, is undefined after a write and, in the 1R1W register file, is
-undefined when the row being read is written in the same cycle. An unknown
-enable or address gives unknown read data and spoils every row it may have
-written.
+build unless ``NETLIST_BUILD=gear``, and ``NETLIST`` can name another netlist
+file): the reset check ``make netlist-x`` and the top-level test on the whole
+netlist, ``make netlist-test NETLIST_CELLS=liberty``. The RAM macros are
+simulated with our own models of the four macros in ``dv/netlist``. The macro
+models follow the Liberty pins of each macro and the behaviour of the RTL's own
+RAM models: read data holds while the macro is not enabled, is undefined after
+a write and, in the 1R1W register file, is undefined when the row being read is
+written in the same cycle. An unknown enable or address gives unknown read data
+and spoils every row it may have written.
 
-``make netlist-x`` starts the netlist in Icarus with every net and cell state
-unknown and no random initial values. The bench holds every input quiet
-(valid and ready low, data zero, no APB select), drives ``rst_n`` from unknown
-to low for eight cycles and releases it. Starting three cycles after the
+``make netlist-x`` starts the netlist in Icarus with the platform's cell models
+(``*RVT*.v`` and ``empty.v`` from the ASAP7 standard cell folder of the flow),
+with every net and cell state unknown and no random initial values. The bench
+holds every input quiet (valid and ready low, data zero, no APB select), drives
+``rst_n`` from unknown to low for eight cycles and releases it. Starting three cycles after the
 release, when the synchronized reset has risen, it samples ten control outputs
 at every falling clock edge for 600 cycles and fails on any X or Z:
 ``s_axis_tready``, ``m_axis_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
@@ -238,12 +239,6 @@ performance test fails at once on a netlist. The netlist starts from random
 state (``--x-initial unique`` and ``+verilator+rand+reset+2``), as the RTL
 tests do.
 
-The whole netlist is too large for Verilator on this machine, so ``make
-netlist`` runs ``make netlist-unit`` instead. It takes one unit
-(``NETLIST_UNIT``, ``sd_loop`` by default) from the netlist of ``make
-synth-units``, puts it in place of that unit's RTL and runs the same test with
-the rest of the block and every other bound checker in RTL.
-
 Verilator 5.052 cannot run the platform's flop models correctly. They are
 built on sequential UDP tables (``altos_dff`` and its relatives), and Verilator
 turns every row of such a table into a blocking assignment in one block that
@@ -257,17 +252,36 @@ Whether a given pair races depends on the order Verilator picks, which is why
 the loop netlist leaves the RTL's path within a few beats in Verilator and not
 in Icarus. We found no Verilator option that changes this.
 
-``make netlist-unit NETLIST_CELLS=liberty`` therefore simulates the unit with
-cell functions taken from the Liberty instead of the cell models. Yosys reads
-the slow-corner RVT Liberty files that static timing also reads, reads the
-unit's netlist with the RAM macros as black boxes, flattens every cell into
-its function and writes a plain netlist, in which each flop is an ``always``
-block with nonblocking assignments (``dv/netlist/liberty_cells.tcl``). The
-macros are still simulated with our models from ``dv/netlist``. This checks
-the logic of the synthesized netlist but not the cell models themselves, and
-timing is ignored in both cases. The test of this variant is named with
-``_liberty`` after the unit (``netlist_rabin_sd_loop_liberty_single_random``),
-and its build goes to a folder of the same suffix.
+With ``NETLIST_CELLS=liberty`` the netlist is therefore simulated with cell
+functions taken from the Liberty instead of the cell models. Yosys reads the
+slow-corner RVT Liberty files that static timing also reads, reads the netlist
+with the RAM macros as black boxes, flattens every cell into its function and
+writes one plain module, in which each flop is an ``always`` block with
+nonblocking assignments (``dv/netlist/liberty_cells.tcl``). The macros are
+still simulated with our models. This checks the logic of the synthesized
+netlist but not the cell models themselves, and timing is ignored in both
+cases. The test is named with ``_liberty`` after the build
+(``netlist_rabin_liberty_single_random``), and its build goes to a folder of
+the same suffix.
+
+The flat netlist of the whole block has over a million one-bit variables, and
+Verilator writes it as about 160 C++ files of functions with 10,000 to 20,000
+lines each. With the ``-O2`` of the RTL builds, g++ had finished none of its
+four compilation units after 17 minutes, nor at ``-O1`` after 20 minutes. A
+single file takes 65 seconds at ``-O1`` and six seconds at ``-O0``, so the
+netlist build adds ``-CFLAGS -O0`` (``NETLIST_VFLAGS``), which only slows the
+simulation. ``NETLIST_VMEM`` caps the virtual memory of Yosys and Verilator
+(10,000,000 KiB unless set), so a build that outgrows its share of the machine
+fails instead of crowding other jobs. With the platform's cell models the
+whole netlist is not usable in Verilator. Besides the race above, the build
+was still elaborating after 38 minutes at 4.9 GB and was stopped.
+
+To narrow a failure down, ``make netlist-unit`` takes one unit (``NETLIST_UNIT``,
+``sd_loop`` by default) from the netlist of ``make synth-units``, puts it in
+place of that unit's RTL and runs the same test with the rest of the block and
+every other bound checker in RTL. It takes ``NETLIST_CELLS=liberty`` in the same
+way, and the test is then named with ``_liberty`` after the unit
+(``netlist_rabin_sd_loop_liberty_single_random``).
 
 Outcome
 ~~~~~~~
@@ -281,46 +295,86 @@ Outcome
      - Compile
      - Run
    * - ``make netlist-x``
-     - Rabin
+     - Rabin, e7f0f2d
+     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
+     - 1.2 min, 5.2 GB
+     - 4.6 min, 1.8 GB
+   * - ``make netlist-x``
+     - Gear, e7f0f2d
+     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
+     - 1.2 min, 5.2 GB
+     - 4.3 min, 1.8 GB
+   * - ``make netlist-test NETLIST_CELLS=liberty``
+     - Rabin, e7f0f2d
+     - no result yet
+     - 4.7 min, 5.9 GB for the Liberty netlist, then 8.1 min in Verilator and 5.5 min in g++, 5.7 GB
+     -
+   * - ``make netlist-test NETLIST_CELLS=liberty``
+     - Gear, e7f0f2d
+     - not run
+     -
+     -
+   * - ``make netlist-test NETLIST_CELLS=liberty``
+     - Rabin, 4268c66
+     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
+     - 4.5 min, 5.8 GB for the Liberty netlist, then 13.0 min, 6.0 GB
+     - 24.8 min, 35 MB
+   * - ``make netlist-x``
+     - Rabin, 4268c66
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
      - 1.2 min, 5.2 GB
      - 3.9 min, 1.8 GB
    * - ``make netlist-x``
-     - Gear
+     - Gear, 4268c66
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
      - 1.3 min, 5.1 GB
      - 4.7 min, 1.8 GB
    * - ``make netlist-test``
-     - Rabin
+     - Rabin, 4268c66
      - not run, Verilator stopped after 38 minutes
      - more than 38 min, 4.9 GB
      -
    * - ``make netlist-unit``
-     - Rabin, ``sd_loop``
+     - Rabin, 4268c66, ``sd_loop``
      - fails, see below
      - 8.5 min, 0.9 GB
      - fails at cycle 341
    * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, ``sd_loop``
+     - Rabin, 4268c66, ``sd_loop``
      - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 2.2 min, 0.7 GB
      - 17 s
    * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, ``sd_index``
+     - Rabin, 4268c66, ``sd_index``
      - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 9.0 min, 1.4 GB
      - 67 s
    * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, ``sd_record``
+     - Rabin, 4268c66, ``sd_record``
      - not run, the netlist lacks the ``rec_evt_abort_stream`` port of the current RTL
      - stopped at elaboration
      -
 
-All runs are on the netlists of commit 4268c66. In the whole-netlist Verilator
-build, Verilator itself was still elaborating after 38 minutes of wall time
-(30 minutes of CPU time) at 4.9 GB, and no C++ had been written, so the build
-was stopped. The C++ compile of the 457,300 cells would have followed. The
-Gear netlist was not tried in Verilator.
+The commit is that of the synthesized sources. Compile figures are wall time
+and peak resident memory from ``/usr/bin/time``, on a machine shared with two
+layout runs and other builds, so wall times are long. The whole-netlist
+Verilator build of commit 4268c66 spent 83 s elaborating, 354 s converting and
+295 s in g++ at ``-O0``. Its peak memory is Verilator's, which holds its model
+while g++ runs. For commit e7f0f2d the build was stopped in g++ when the
+machine ran short of memory, and g++ was finished with ``make`` in the
+Verilator output folder, which frees Verilator's share. The figures are read
+from the file times and ``ps`` for that run. With the platform's cell models, Verilator was still
+elaborating the same netlist after 38 minutes (30 minutes of CPU time) at
+4.9 GB, and the build was stopped.
+
+The whole netlist of commit 4268c66 cannot run the current testbench, because
+its RTL predates the value of the ID register and the bring-up check fails on
+it. Its test was run from a copy of the sources of that commit, with the
+current ``dv/netlist`` and with the probe of the performance tests left out
+under ``SD_NETLIST`` as in the current testbench. It ran ``single_random`` with
+seed 1 at about 180 cycles per second, against 12,600 for the RTL. On the RTL
+of commit e7f0f2d, the same test and seed pass with the same 84 chunks in the
+same 274,003 cycles, in 22 seconds (``make top_rabin_single_random``).
 
 The ``sd_loop`` harness fails: in cycle 341, within the first beats of the
 test, the staging checker reports that the stream's write pointer passed its
