@@ -296,9 +296,9 @@ Outcome
      - 4.3 min, 1.8 GB
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Rabin, e7f0f2d
-     - no result yet
+     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 4.7 min, 5.9 GB for the Liberty netlist, then 8.1 min in Verilator and 5.5 min in g++, 5.7 GB
-     -
+     - 23.8 min, 36 MB
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Gear, e7f0f2d
      - not run
@@ -353,9 +353,9 @@ Verilator build of commit 4268c66 spent 83 s elaborating, 354 s converting and
 while g++ runs. For commit e7f0f2d the build was stopped in g++ when the
 machine ran short of memory, and g++ was finished with ``make`` in the
 Verilator output folder, which frees Verilator's share. The figures are read
-from the file times and ``ps`` for that run. With the platform's cell models, Verilator was still
-elaborating the same netlist after 38 minutes (30 minutes of CPU time) at
-4.9 GB, and the build was stopped.
+from the file times and ``ps`` for that run. With the platform's cell models,
+Verilator was still elaborating the netlist of commit 4268c66 after 38 minutes
+(30 minutes of CPU time) at 4.9 GB, and the build was stopped.
 
 The whole netlist of commit 4268c66 cannot run the current testbench, because
 its RTL predates the value of the ID register and the bring-up check fails on
@@ -364,7 +364,9 @@ current ``dv/netlist`` and with the probe of the performance tests left out
 under ``SD_NETLIST`` as in the current testbench. It ran ``single_random`` with
 seed 1 at about 180 cycles per second, against 12,600 for the RTL. On the RTL
 of commit e7f0f2d, the same test and seed pass with the same 84 chunks in the
-same 274,003 cycles, in 22 seconds (``make top_rabin_single_random``).
+same 274,003 cycles, in 22 seconds (``make top_rabin_single_random``), and so
+does the Rabin netlist of that commit with the current testbench. The Gear
+netlist of commit e7f0f2d has been through the reset check only.
 
 The ``sd_loop`` harness fails: in cycle 341, within the first beats of the
 test, the staging checker reports that the stream's write pointer passed its
