@@ -110,7 +110,10 @@ Cells per unit
 --------------
 
 The table gives the cells (macros included), flops and RAM macros of each unit
-group, from ``make synth-units`` on the sources of commit 4268c66. Staging and
+group, from ``make synth-units``. The Rabin columns are from the release sources
+(commit e7f0f2d), and the Gear columns from commit 4268c66, before the index
+read ID pool and the record locator RAM, which moved about 25,000 cells into
+the index and 23,000 out of the record unit in the Rabin build. Staging and
 dispatch include the block builder and the tag pool, the loop includes its
 byte steps, and registers include the counters.
 
@@ -125,57 +128,57 @@ byte steps, and registers include the counters.
      - Gear flops
      - Gear macros
    * - ingress
-     - 13,016
+     - 13,199
      - 2,225
      - 1
      - 13,184
      - 2,225
      - 1
    * - issue and context
-     - 12,732
+     - 12,705
      - 2,650
      - 1
      - 12,284
      - 2,515
      - 0
    * - loop
-     - 8,517
+     - 8,565
      - 2,224
      - 0
      - 10,161
      - 2,586
      - 8
    * - staging and dispatch
-     - 84,635
+     - 84,633
      - 10,962
      - 16
      - 84,315
      - 10,962
      - 16
    * - SHA-256 bank
-     - 164,771
+     - 165,783
      - 27,798
      - 0
      - 164,556
      - 27,798
      - 0
    * - index
-     - 105,830
-     - 17,705
+     - 130,775
+     - 21,526
      - 0
      - 106,043
      - 17,705
      - 0
    * - record
-     - 70,873
-     - 11,135
-     - 1
+     - 48,093
+     - 7,044
+     - 2
      - 70,873
      - 11,135
      - 1
    * - registers
-     - 6,658
-     - 1,310
+     - 6,930
+     - 1,359
      - 0
      - 7,071
      - 1,426
@@ -188,21 +191,22 @@ byte steps, and registers include the counters.
      - 2
      - 0
    * - total
-     - 467,039
-     - 76,011
-     - 19
+     - 470,690
+     - 75,790
+     - 20
      - 468,494
      - 76,354
      - 26
 
-The hierarchy-kept netlists have 2.1% (Rabin) and 3.1% (Gear) more cells than
-the flat ones, and about 300 more flops, because constants and unused outputs
+The hierarchy-kept netlists have 2.6% (Rabin) and 3.1% (Gear) more cells than
+the flat ones of the same sources, and about 300 more flops, because constants and unused outputs
 are no longer propagated across unit boundaries. The SHA-256 bank is the
 largest unit, with over a third of the cells and flops, and the staging and
 dispatch unit holds all sixteen ring macros. The builds differ in the loop,
 which holds the eight Gear table copies in the Gear build, in the context,
 which holds the Rabin history macro in the Rabin build, and in the registers,
-which have the write path of the Gear table in the Gear build. Each run took about 30 minutes.
+which have the write path of the Gear table in the Gear build. Each run took
+30 to 50 minutes.
 
 Netlist tests
 -------------
