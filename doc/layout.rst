@@ -27,7 +27,10 @@ same logic at fewer copies and is not a configuration of the product.
 
 The cell counts are those of the flow's own synthesis of each top module, read
 from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
-``make pnr``). Full-size counts of units that exceed the run
+``make pnr``). The counts of ``index_rd``, ``index_match``, ``index_free``,
+``index_probe``, ``index_wb`` and ``front`` are those of the release sources,
+and the others were taken before the index read ID pool and the record locator
+RAM. Full-size counts of units that exceed the run
 limit are given for reference.
 
 .. list-table::
@@ -84,7 +87,7 @@ limit are given for reference.
      - ``sd_index_rd``
      - Rabin
      - full
-     - 9,963
+     - 14,692
      - ``sd_index_rr``
    * - ``index_wr``
      - ``sd_index_wr``
@@ -108,13 +111,13 @@ limit are given for reference.
      - ``sd_index_probe``
      - Rabin
      - full (one entry of 16)
-     - 1,842
+     - 1,921
      -
    * - ``index_wb``
      - ``sd_index_wb``
      - Rabin
      - full (one entry of 16)
-     - 1,466
+     - 1,472
      -
    * - ``record``
      - ``sd_record``
@@ -219,13 +222,16 @@ fails when any run fails. It takes hours and is not part of CI.
 Results
 -------
 
-Every run below has the RTL of commit 4268c66. The commit column names the
-checkout that was laid out, which differs only in the files under
-``syn/pnr``. The figures are those printed by ``syn/pnr/check.py`` (``make
-pnr`` runs it on every run). Slack is in picoseconds and includes recovery and
-removal. The run time is the sum of the step times in the flow's logs, on a
-machine of 8 cores shared with other builds at a load of 15 to 25, so it is an
-upper bound.
+The RTL of release 1.0 is that of commit e7f0f2d, and the runs of that commit
+were made on a clone of it. The loop runs are from commit 4268c66, whose loop
+(``sd_loop``, its stages and byte steps, ``sd_ram_1p``) is the same at
+e7f0f2d, and the checkouts 812794a and 32696ff differ from 4268c66 only under
+``syn/pnr``. The runs at 57ce9ea and 7323da8 contain an earlier index and
+record unit, and they show only where those runs stop. The figures are those
+printed by ``syn/pnr/check.py`` (``make pnr`` runs it on every run). Slack is
+in picoseconds and includes recovery and removal. The run time is the sum of
+the step times in the flow's logs, on a machine of 8 cores shared with other
+builds at a load of 5 to 25, so it is an upper bound.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +292,51 @@ upper bound.
      - 0
      - 99
      - fail, BC hold
-   * - ``regs``
+   * - ``front``, first attempt
+     - e7f0f2d
+     - 25,725
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 55
+     - stopped at 70% of detailed routing, killed for memory (see below)
+   * - ``index_free``
+     - e7f0f2d
+     - 7,378
+     - 701.1
+     - 89.4
+     - 968.7
+     - 14.5
+     - 0
+     - 0
+     - 27
+     - pass
+   * - ``index_probe``
+     - e7f0f2d
+     - 1,921
+     - 768.5
+     - 87.0
+     - 917.7
+     - 8.7
+     - 0
+     - 0
+     - 9
+     - pass
+   * - ``index_wb``
+     - e7f0f2d
+     - 1,472
+     - 774.9
+     - 80.8
+     - 978.6
+     - 8.2
+     - 0
+     - 0
+     - 8
+     - pass
+   * - ``regs``, earlier RTL
      - 060f303
      - 7,011
      - 529.3
@@ -297,28 +347,83 @@ upper bound.
      - 0
      - 45
      - pass
-   * - ``index_probe``
-     - a355d9a
-     - 1,842
-     - 736.2
-     - 84.2
-     - 901.9
-     - 8.6
-     - 0
-     - 0
-     - 12
-     - pass
-   * - ``index_wb``
-     - 0f7dbe5
-     - 1,466
-     - 785.4
-     - 79.6
-     - 979.4
-     - 9.4
-     - 0
-     - 0
-     - 8
-     - pass
+   * - ``index_rd``, first attempt
+     - 57ce9ea
+     - 9,963
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - I/O placement refused at 40% (PPL-0024)
+   * - ``index_rd``, second attempt
+     - e7f0f2d
+     - 14,692
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - stopped at 30% of detailed routing at 17.9 GB
+   * - ``index_match``
+     - e7f0f2d
+     - 16,731
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - I/O placement refused at 40% (PPL-0024)
+   * - ``index_wr``
+     - 57ce9ea
+     - 9,058
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - I/O placement refused at 40% (PPL-0024)
+   * - ``index_post``, first attempt
+     - 57ce9ea
+     - 7,098
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - I/O placement refused at 40% (PPL-0024)
+   * - ``index_post``, second attempt
+     - 7323da8
+     - 7,098
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - stopped at 80% of detailed routing, 1,475 violations open
+   * - ``record``
+     - 57ce9ea
+     - 26,435
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - stopped at 20% of detailed routing, 5,552 violations open
 
 ``loop_rabin`` was laid out from a copy of 4268c66 with an earlier draft of
 ``config.mk`` and the SDC. The flow settings were the same, but the ports were
@@ -342,28 +447,45 @@ into an address pin of the Gear table macro of byte 6. After global routing
 the clock reached that macro about 94 ps after the launching register, and the
 macro asks for 50 ps of hold. Hold repair fixed the path against the
 global-routing estimates, and the extracted wires after detailed routing left
-it 1.6 ps short. This is a matter of the clock
-tree and of hold repair, not of the RTL. The next attempt raises
-``HOLD_SLACK_MARGIN``, so that hold repair keeps headroom at the macro pins.
-Setup has 234 ps of margin at WC.
+it 1.6 ps short. This is a matter of the clock tree and of hold repair, not of
+the RTL. A third attempt would raise ``HOLD_SLACK_MARGIN``, so that hold
+repair keeps headroom at the macro pins. Setup has 234 ps of margin at WC.
+
+The first ``front`` attempt reached 70% of detailed routing, with 2,424
+violations still open, when the machine ran out of memory and the kernel
+stopped its router. The second ``index_rd`` attempt was routing beside it at
+17.6 GB. The second ``front`` attempt ran beside small runs only.
+
+The index sub-modules carry the index's internal buses as ports.
+``sd_index_match`` has 8,882 I/O pins, ``sd_index_rd`` 7,549, ``sd_index_wr``
+6,759 and ``sd_index_post`` 3,583. At 40% utilization their dies have room for
+2,000 to 3,300 pins, and the I/O placer refuses them (PPL-0024). With the die
+enlarged for its pins (4% utilization), ``index_rd`` was placed and passed CTS,
+but detailed routing over the large and nearly empty die needed 17.9 GB at 30%
+and we stopped it. ``index_post`` at 15% reached 80% of detailed routing with
+1,475 violations open before it was stopped for time. These runs say nothing
+about the logic, only that this partition does not suit the index. Laying the
+index out whole at reduced sizes needs its entry numbers to be separated from
+the 4-bit AXI ID first (see the partition above), and that is open.
 
 Not run
 -------
 
-The other runs of the partition were not run, because there was not time for
-them on the shared machine. A flow run of 7,000 to 10,000 cells took 45 to 100
-minutes there, most of it in detailed routing. They are ``front``,
-``sha_bank``, ``index_match``, ``index_rd``, ``index_wr``, ``index_post``,
-``index_free``, ``record``, ``builder`` and ``staging``. Their cell counts in
-the partition table come from the flow's synthesis step alone (the ``-s``
-option of ``syn/pnr/run.sh`` stops there), so every top module and every
-reduced size elaborates and synthesizes, but nothing past synthesis has been
-measured for them. As a first reading of the largest logic, the
-synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of +922 ps
-at WC before placement, with ideal clocks and no wires.
+The runs ``sha_bank`` (40,522 cells, two engines and four slots),
+``builder`` (32,384), ``record`` (26,435 at 8 tags) and ``staging`` (45,665,
+over the limit of a run) have not been made at the release sources, and
+``index_wr`` not past its refused I/O placement. On the shared machine a run
+of 25,000 cells took over an hour, and the detailed routing of ``front``
+needed 8.5 GB, so we ran two at a time and gave the time to the runs listed
+above. Their cell counts in the partition table come from the flow's synthesis
+step alone (the ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top
+module and every reduced size elaborates and synthesizes, but nothing past
+synthesis has been measured for them. As a first reading of the largest logic,
+the synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of
++922 ps at WC before placement, with ideal clocks and no wires, and the whole
+design has +230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before
+placement (``make synth``).
 
-The units whose RTL is still changing are the SHA bank, ingress, staging and
-dispatch, the index in-flight table, the record unit and the register file.
-Every run that contains them must be repeated once those changes land, which
-includes ``regs``, ``index_probe`` and ``index_wb`` above. The loop runs are
-not affected.
+A second ``front`` attempt and a ``regs`` run at the release sources were
+still in detailed routing when these results were taken, so ``regs`` is given
+at its earlier RTL (before ABORT_FULL and the release ID value).
