@@ -68,7 +68,7 @@ the unrelated S-Lang library and its Yosys has no `read_slang`.
 | `make synth` | ASAP7 synthesis of both builds (`SD_BUILD=rabin` or `gear` for one) and slow-corner timing |
 | `make synth-units` | the same with the units kept apart, for the cells per unit |
 | `make pnr` | unit-by-unit layout on ASAP7, checked at the WC and BC corners (`doc/layout.rst`) |
-| `make netlist` | netlist tests: reset from X in Icarus, and a top-level test with a unit netlist |
+| `make netlist` | netlist tests: reset from X in Icarus, and `single_random` on the whole netlist with Liberty cell functions |
 | `make model` | Murphi models of the index protocol |
 | `make help` | these targets, the options and the test names |
 
@@ -92,21 +92,30 @@ The sign-off targets stop at once with a message when `FLOW_HOME` is not set.
 CI runs `.ci/run`: lint, elab, test, formal, coverage and the mutant shares of
 every unit.
 
+## Release
+
+The RTL of release 1.0 is frozen at commit e7f0f2d. Its ID register (0x000)
+reads 0x53441000 in the Rabin build and 0x53441001 in the Gear build. Later
+commits change only documents and verification scripts. Release 1.0 is still
+in sign-off, because the layout runs named under Known issues have not been
+made.
+
 ## Measured results
 
 Targets are the customer's. Each figure names the make target that measured
-it. The simulation figures are from seed 1 at commit 94b7826.
+it and the commit it was measured at. The simulation figures are from seed 1.
 
-| Figure | Target | Rabin | Gear | Measured by |
-| --- | --- | --- | --- | --- |
-| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.984 | 7.972 | `make top_rabin_perf16`, `make top_gear_perf16` |
-| single stream, bytes per cycle | at least 0.48 | 0.746 | 0.756 | `make top_rabin_perf1`, `make top_gear_perf1` |
-| latency, block with the last byte to the last beat of its record, first-bucket hits, 200-cycle memory, one stream, worst cycles | at most 600 | 492 | 492 | `make top_rabin_latency`, `make top_gear_latency` |
-| same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 379.2 | 492, 377.5 | `make top_rabin_latency_load`, `make top_gear_latency_load` |
-| mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.993) | 16.0 (15.993) | `make top_rabin_inflight`, `make top_gear_inflight` |
-| same, index alone, all misses and half hits | 16 | 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) |
-| SHA-256 cycles per block, back to back in one slot | 130 | 130 | | `make unit-sha` |
-| line and branch coverage of `rtl/`, seed 1, both builds | at least 90% | 100.0% lines, 99.6% branches | | `make coverage` |
+| Figure | Target | Rabin | Gear | Measured by | Commit |
+| --- | --- | --- | --- | --- | --- |
+| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.984 | 7.984 | `make top_rabin_perf16`, `make top_gear_perf16` | 5b59fb8 |
+| single stream, bytes per cycle | at least 0.48 | 0.746 | 0.756 | `make top_rabin_perf1`, `make top_gear_perf1` | 5b59fb8 |
+| latency, block with the last byte to the last beat of its record, first-bucket hits, 200-cycle memory, one stream, worst cycles | at most 600 | 492 | 492 | `make top_rabin_latency`, `make top_gear_latency` | 5b59fb8 |
+| same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 379.2 | 492, 377.5 | `make top_rabin_latency_load`, `make top_gear_latency_load` | 5b59fb8 |
+| mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.993) | 16.0 (15.993) | `make top_rabin_inflight`, `make top_gear_inflight` | 5b59fb8 |
+| same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | 5b59fb8 |
+| SHA-256 cycles per block, back to back in one slot | 130 | 130 (1.00 block per 130 cycles) | | `make unit-sha` | 5b59fb8 |
+| line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.9% lines, 99.1% branches | 99.8% lines, 98.7% branches | `make coverage` | c06ad5f |
+| same, all runs together | at least 90% | 100.0% lines, 99.6% branches | | `make coverage` | c06ad5f |
 
 Throughput counts kept input bytes over a steady window of 200,000 cycles
 with every record checked. A bucket read counts from the cycle its ARVALID
@@ -118,6 +127,15 @@ rarely leave a digest waiting at the port.
 
 ## Sign-off runs
 
+| Check | Result | Make target | Commit |
+| --- | --- | --- | --- |
+| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares) | pass, 3,125 s beside two layout runs, 8,305 s of CPU | `.ci/run` | 5b59fb8 |
+| test | 129 passed, 0 failed | `make test` | 5b59fb8 |
+| formal | 11 proofs passed | `make formal` | 5b59fb8 |
+| planted faults, whole table | 29 killed, 1 waived (m03) | `make mutants` | c06ad5f |
+| Murphi models of the index protocol | 6 model runs and 5 counterexample runs as expected, under five minutes of CPU per thread each | `make model` | 13bcd1d |
+| seed sweep, 28 random tests on seeds 2 to 14 and 2 more on seeds 2 to 6, both builds | 748 runs passed | `make sweep` | 1fb3697 |
+
 `make synth` maps each whole build to ASAP7 with the stock OpenROAD flow and
 times the netlist with OpenSTA at the slow corner and 575 MHz, before
 placement, on data pins only. `doc/synthesis.rst` gives the paths and the
@@ -125,29 +143,34 @@ cells and flops per unit (`make synth-units`).
 
 | Build | Commit | Worst slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- | --- |
-| Rabin | 4268c66 | +233.8 ps | 457,300 | 75,708 | 19 |
-| Gear | 4268c66 | +113.1 ps | 454,314 | 76,042 | 26 |
+| Rabin | e7f0f2d | +230.4 ps | 458,927 | 75,487 | 20 |
+| Gear | e7f0f2d | +183.7 ps | 456,803 | 75,821 | 27 |
 
 `make pnr` lays the block out unit by unit with the partition and constraints
 of `doc/layout.rst` and checks every run at the WC and BC corners. Slack is in
-picoseconds.
+picoseconds. A run at 4268c66 is listed where the RTL it contains is the same
+at e7f0f2d.
 
 | Run | RTL at | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `loop_rabin` | 4268c66 | 8,597 | 294.1 | 57.1 | 772.8 | 27.6 | 0 | 0 | pass |
-| `loop_gear` | 4268c66 | 10,026 | 234.3 | 43.3 | 774.9 | -1.6 | 0 | 0 | fail, BC hold |
-| `regs` | 4268c66 | 7,011 | 529.3 | 83.1 | 820.8 | 12.8 | 0 | 0 | pass |
-| `index_probe` | 4268c66 | 1,842 | 736.2 | 84.2 | 901.9 | 8.6 | 0 | 0 | pass |
-| `index_wb` | 4268c66 | 1,466 | 785.4 | 79.6 | 979.4 | 9.4 | 0 | 0 | pass |
+| `loop_rabin` | 4268c66, unchanged since | 8,597 | 294.1 | 57.1 | 772.8 | 27.6 | 0 | 0 | pass |
+| `loop_gear` | 4268c66, unchanged since | 10,026 | 234.3 | 43.3 | 774.9 | -1.6 | 0 | 0 | fail, BC hold |
+| `index_free` | e7f0f2d | 7,378 | 701.1 | 89.4 | 968.7 | 14.5 | 0 | 0 | pass |
+| `index_probe` | e7f0f2d | 1,921 | 768.5 | 87.0 | 917.7 | 8.7 | 0 | 0 | pass |
+| `index_wb` | e7f0f2d | 1,472 | 774.9 | 80.8 | 978.6 | 8.2 | 0 | 0 | pass |
+| `regs` | 060f303, before ABORT_FULL and the release ID value | 7,011 | 529.3 | 83.1 | 820.8 | 12.8 | 0 | 0 | pass |
+| `front` | e7f0f2d | 25,725 | | | | | | | stopped in routing, killed for memory |
+| `index_rd` | e7f0f2d | 14,692 | | | | | | | stopped in routing at 17.9 GB (second attempt) |
+| `index_match` | e7f0f2d | 16,731 | | | | | | | I/O placement refused (8,882 pins) |
 
-`make netlist` starts each whole synthesized netlist (commit 4268c66) from X
-in Icarus with the platform's cell models. Every control output is known in
-each of the 600 cycles after the synchronized release, on both builds. The
-top-level test `single_random` passes in Verilator with the synthesized
-netlist of `sd_loop` and, separately, of `sd_index` (from `make synth-units`,
-commit 4268c66) in place of their RTL, with cell functions read from the
-ASAP7 Liberty files (`make netlist-unit NETLIST_CELLS=liberty`,
-`NETLIST_UNIT=sd_loop` or `sd_index`).
+`make netlist` checks the synthesized netlists of commit e7f0f2d. Started
+from X in Icarus with the platform's cell models, each build's whole netlist
+leaves reset with every control output known in each of the 600 cycles after
+the synchronized release (`make netlist-x`, both builds pass). The top-level test `single_random`
+(seed 1, 84 chunks in 274,003 cycles, every record checked against the
+reference model) passes in Verilator on the whole Rabin netlist, with cell
+functions read from the ASAP7 Liberty files (`make netlist-test
+NETLIST_CELLS=liberty`). It runs at about 185 cycles per second.
 
 ## Known issues
 
@@ -172,32 +195,50 @@ ASAP7 Liberty files (`make netlist-unit NETLIST_CELLS=liberty`,
   fall to about 8 at 300 cycles of memory latency (design review row L2).
   Over every cycle in which any lookup is ready, the top-level figure is 15.5,
   because upstream (64 chunk tags) does not always supply 16 lookups.
-- Layout is incomplete. Only the five runs above have been laid out, all from
-  commit 4268c66, before the index read ID pool and the record locator RAM.
-  The front end, the reduced SHA-256 bank, the other index sub-modules, the
-  reduced record unit, the block builder and the reduced staging run have been
-  synthesized only, and `regs`, `index_probe` and `index_wb` must be laid out
-  again on the current RTL.
+- Layout is incomplete. At the release sources the runs `sha_bank`,
+  `builder`, `record` and `staging` have not been made, and `front` and
+  `regs` have not finished (`doc/layout.rst`, Not run). On the shared machine
+  a run of 25,000 cells took over an hour and 8.5 GB, so two ran at a time. The
+  `staging` run is 45,665 cells even at 8 tags and 2 slots, above the
+  40,000-cell limit of a run, because the block builder does not shrink. The
+  `sd_index` and `sd_top` glue is laid out only within the whole block.
+- The index sub-modules carry their wide internal buses as ports, so they
+  cannot be laid out alone at the partition's utilization: `index_match` has
+  8,882 I/O pins, `index_rd` 7,549, `index_wr` 6,759 and `index_post` 3,583,
+  and the I/O placer refuses them at 40% (PPL-0024). With the die enlarged for
+  its pins (4% utilization), `index_rd` needed 17.9 GB in detailed routing and
+  was stopped at 30% of it. That is two attempts at `index_rd`, and the index
+  needs another partition (for example the whole index at reduced sizes, once
+  its entry numbers no longer follow the AXI ID width).
 - The Gear boundary loop misses hold at the BC corner by 1.6 ps after two
   layout attempts (`make pnr`, run `loop_gear`). The path runs from a stage
   register into an address pin of a Gear table macro whose clock arrives about
   94 ps late. Setup has 234 ps of margin.
-- The `staging` layout run is 45,665 cells even at 8 tags and 2 slots, above
-  the 40,000-cell limit of a run, because the block builder does not shrink.
-  The `sd_index` and `sd_top` glue is laid out only within the whole block.
-- `make synth` and the netlist tests were run at commit 4268c66, before the
-  index read ID pool (24 lookup entries, a new RLAST-to-AR path) and the record
-  locator RAM. The whole design has not been synthesized since.
-- No top-level test has run on the whole netlist. With the platform's cell
-  models it did not finish elaborating in Verilator (stopped after 38 minutes
-  at 4.9 GB), and the Liberty cell functions have not been tried on it. The
-  platform's flop models do not simulate correctly in Verilator 5.052, which
-  runs their sequential UDP tables with blocking assignments, so
-  `netlist_rabin_sd_loop_single_random` fails and is listed, while the same
-  test with Liberty cell functions passes.
+- The Gear netlist has had the reset check only. Its top-level test was not
+  run, because its build and run take about 45 minutes and the machine was
+  needed by the layout runs.
+- The platform's flop models do not simulate correctly in Verilator 5.052,
+  which runs their sequential UDP tables with blocking assignments, so
+  `netlist_rabin_sd_loop_single_random` fails and is listed, while every
+  netlist test with the Liberty cell functions passes.
 - Planted fault m03 of `doc/mutants.rst` survives and is waived with its
   reason in the same document.
 - The test `abort_full` checks that at least 32 records wait with the input
   blocked, not that all 64 chunk tags are held. By the bench's count the input
   blocks at 61 tags, and the specification does not state how many tags a
   blocked input leaves free.
+- FREE_EMPTY can count fewer probes than waited. Waiting probes are counted
+  one per cycle, lowest write-back entry first, so a probe whose wait ends
+  before its turn is not counted, as the specification now states. The
+  interrupt is raised all the same, and no data is affected.
+- Two review rows have no test of their own. The cuts have not been matched
+  against the deployed chunker (row S1, the first item above). A reset in
+  mid-traffic invalidates the index in memory, which software must clear or
+  rebuild before enabling the block again (row S3). The tests follow that rule
+  and so cannot show the fault.
+- `make sweep` has run seeds 2 to 14 of its default 2 to 20, and
+  `final_lengths` and `second_pass` on seeds 2 to 6 only.
+- The CI time has not been measured on an idle machine. `.ci/run` took
+  3,125 s with two layout runs beside it. Its 8,305 s of CPU come to 17
+  minutes on 8 cores, and the longest chains of jobs of its stages add up to
+  about 23 minutes, which is the expected idle time.
