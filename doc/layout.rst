@@ -336,16 +336,16 @@ builds at a load of 5 to 25, so it is an upper bound.
      - 0
      - 8
      - pass
-   * - ``regs``, earlier RTL
-     - 060f303
-     - 7,011
-     - 529.3
-     - 83.1
-     - 820.8
-     - 12.8
+   * - ``regs``
+     - e7f0f2d
+     - 7,436
+     - 550.3
+     - 84.0
+     - 817.7
+     - 24.8
      - 0
      - 0
-     - 45
+     - 29
      - pass
    * - ``index_rd``, first attempt
      - 57ce9ea
@@ -486,6 +486,5 @@ the synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of
 design has +230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before
 placement (``make synth``).
 
-A second ``front`` attempt and a ``regs`` run at the release sources were
-still in detailed routing when these results were taken, so ``regs`` is given
-at its earlier RTL (before ABORT_FULL and the release ID value).
+A second ``front`` attempt at the release sources was still in detailed
+routing when these results were taken.
