@@ -28,7 +28,8 @@ same logic at fewer copies and is not a configuration of the product.
 The cell counts are those of the flow's own synthesis of each top module, read
 from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
 ``make pnr``). The counts of ``index_rd``, ``index_match``, ``index_free``,
-``index_probe``, ``index_wb`` and ``front`` are those of the release sources,
+``index_probe``, ``index_wb``, ``regs`` and ``front`` are those of the release
+sources,
 and the others were taken before the index read ID pool and the record locator
 RAM. Full-size counts of units that exceed the run
 limit are given for reference.
@@ -68,7 +69,7 @@ limit are given for reference.
      - ``sd_regs``
      - Gear
      - full
-     - 7,011
+     - 7,436
      - ``sd_regs_counter``, Gear table port
    * - ``sha_bank``
      - ``sd_sha_bank``

@@ -158,7 +158,7 @@ at e7f0f2d.
 | `index_free` | e7f0f2d | 7,378 | 701.1 | 89.4 | 968.7 | 14.5 | 0 | 0 | pass |
 | `index_probe` | e7f0f2d | 1,921 | 768.5 | 87.0 | 917.7 | 8.7 | 0 | 0 | pass |
 | `index_wb` | e7f0f2d | 1,472 | 774.9 | 80.8 | 978.6 | 8.2 | 0 | 0 | pass |
-| `regs` | 060f303, before ABORT_FULL and the release ID value | 7,011 | 529.3 | 83.1 | 820.8 | 12.8 | 0 | 0 | pass |
+| `regs` | e7f0f2d | 7,436 | 550.3 | 84.0 | 817.7 | 24.8 | 0 | 0 | pass |
 | `front` | e7f0f2d | 25,725 | | | | | | | stopped in routing, killed for memory |
 | `index_rd` | e7f0f2d | 14,692 | | | | | | | stopped in routing at 17.9 GB (second attempt) |
 | `index_match` | e7f0f2d | 16,731 | | | | | | | I/O placement refused (8,882 pins) |
@@ -196,8 +196,8 @@ NETLIST_CELLS=liberty`). It runs at about 185 cycles per second.
   Over every cycle in which any lookup is ready, the top-level figure is 15.5,
   because upstream (64 chunk tags) does not always supply 16 lookups.
 - Layout is incomplete. At the release sources the runs `sha_bank`,
-  `builder`, `record` and `staging` have not been made, and `front` and
-  `regs` have not finished (`doc/layout.rst`, Not run). On the shared machine
+  `builder`, `record` and `staging` have not been made, and `front` has
+  not finished (`doc/layout.rst`, Not run). On the shared machine
   a run of 25,000 cells took over an hour and 8.5 GB, so two ran at a time. The
   `staging` run is 45,665 cells even at 8 tags and 2 slots, above the
   40,000-cell limit of a run, because the block builder does not shrink. The
