@@ -8,8 +8,7 @@ beats then land in a 4 KiB staging ring per stream, from which a block builder
 feeds 64-byte blocks to sixteen SHA-256 hash slots. Each finished digest goes to
 the index engine, which looks it up in the dedup index over AXI4, and the record
 unit sends one record per chunk in cut order. What is visible at the ports and
-registers is specified in the interface specification. This document describes
-how the block is built, for an engineer who joins the team.
+registers is specified in the Stord-CDC interface specification.
 
 ::
 
@@ -306,10 +305,10 @@ the MAX flag and an AND with ``byte < nbytes``. The three flags are prepared
 ahead, and only the match bit arrives late. The flags of byte 0 come from the
 entry count against MIN-1, AVG-1 and MAX-1 in stage 0. The flags of byte k+1
 come from the count before byte k against MIN-2, AVG-2 and MAX-2, in the stage
-that tests byte k, and a cut on byte k clears the MIN and MAX flags. The six limits are
-registered from the size registers, which change only while the block is idle.
-The count increment and the cut length run beside the test. In stage 1 the test
-of byte 1 waits for the cut of byte 0 in this way. A cut on a matching byte
+that tests byte k, and a cut on byte k clears the MIN and MAX flags. The six
+limits are registered from the size registers, which change only while the
+block is idle. The count increment and the cut length run beside the test. In
+stage 1 the test of byte 1 waits for the cut of byte 0 in this way. A cut on a matching byte
 reports MATCH even when the count is also at MAX.
 
 Bytes past ``nbytes`` still step the hash. Only a final beat is short, and it
@@ -423,9 +422,9 @@ registered from the pointers after this cycle's reservation.
 
 Space is released only up to the read position of the oldest live chunk of the
 stream, rounded down to a word. A younger chunk in a second slot reads bytes
-that lie behind unread data of the older chunk (finding R1 of the design
-review), and a word whose lower half is still unread would be overwritten by the
-full-word write (R2). The builder moves the release point after each block of
+that lie behind unread data of the older chunk (Design review, row R1), and a
+word whose lower half is still unread would be overwritten by the full-word
+write (R2). The builder moves the release point after each block of
 the oldest live chunk. When the final block of that chunk is built, the release
 point jumps to the read position of the next chunk if a slot already holds it,
 and to the end of the finished chunk otherwise. With no live chunk, everything
@@ -697,8 +696,8 @@ posted.
 There are more probe entries than read IDs because a probe spends about ten
 cycles outside its read for every bucket (last beats, decision, posting or
 hand-off, and the next digest through the compare). With one ID per entry those
-cycles left the ID idle. With the pool, the eight spare entries hold digests
-whose reads are ready, so a returned ID goes out again at once.
+cycles would leave the ID idle. With the pool, the eight spare entries hold
+digests whose reads are ready, so a returned ID goes out again at once.
 
 Compare pipeline
 ~~~~~~~~~~~~~~~~
@@ -873,9 +872,10 @@ Posting order and free list
 write-back entry per cycle at most, in a queue of 64 entries, the power of two
 above the 40 entries of the table. It takes the oldest, frees the entry at once
 (it copies what it needs), posts the primary result in the next cycle and then
-one waiter per cycle, with NEW turned into DUPLICATE for waiters. Waiters are linked per tag in a 64 x 6 link RAM, which a merge writes
-(``link[tail] = new tag``) and the poster reads one link ahead. Results go to
-the record unit one per cycle and are always accepted.
+one waiter per cycle, with NEW turned into DUPLICATE for waiters. Waiters are
+linked per tag in a 64 x 6 link RAM, which a merge writes (``link[tail] = new
+tag``) and the poster reads one link ahead. Results go to the record unit one
+per cycle and are always accepted.
 
 The free list is a FIFO of 32 bucket addresses (41 bits each) with its head in
 flops and one RAM fetch in flight. Write-back entries in POP take the head
@@ -1065,17 +1065,18 @@ then stays in the drop state until RELEASE.
 Budgets
 -------
 
-The budgets follow from the pipelines above. Figures measured on the design
-are reported in the README, each with the make target that measured it.
+The budgets follow from the pipelines above. The figures measured on the
+design are given in the README under Measured results, each with the make
+target and the commit that measured it.
 
 Throughput
 ~~~~~~~~~~
 
 The SHA bank sets the rate at 16 slots x 64 bytes / 130 cycles = 7.88 bytes
-per cycle. The last block of a chunk carries on average half a block of data, which
-costs about 0.5 % at 8 KiB. A slot also idles for about fifteen cycles between
-chunks while the digest is taken and the first block of the next chunk is
-built. The bank stays above the target of 7.5 bytes per cycle, and the other
+per cycle. The last block of a chunk carries on average half a block of data,
+which costs about 0.5 % at 8 KiB. A slot also idles for about fifteen cycles
+between chunks while the digest is taken and the first block of the next chunk
+is built. The bank stays above the target of 7.5 bytes per cycle, and the other
 stages have margin:
 
 .. list-table::
@@ -1097,19 +1098,18 @@ stages have margin:
      - one record per 8 cycles
 
 The throughput traffic interleaves the sixteen streams with a random stream per
-beat. The measured rate is reported in the README.
+beat.
 
 Single stream
 ~~~~~~~~~~~~~
 
 One stream issues a beat in 8 cycles, 1 byte per cycle, and its rate is set by
 hashing. One slot hashes 64 bytes in 130 cycles. An 8 KiB chunk is 128 data
-blocks and a padding block, which gives 8192 / (129 x 130) = 0.488 bytes per
-cycle against the target of 0.48. The next chunk of the stream starts in a
-second slot as soon as its first block is staged, which hides the turnover
-between chunks. How far it runs ahead is bounded by the 4 KiB ring, because the
-release point follows the older chunk. The measured rate is reported in the
-README.
+blocks and a padding block, so one slot alone gives 8192 / (129 x 130) = 0.488
+bytes per cycle against the target of 0.48. The next chunk of the stream starts
+in a second slot as soon as its first block is staged, and the two slots then
+hash the stream side by side. How far the second runs ahead is bounded by the
+4 KiB ring, because the release point follows the older chunk.
 
 Latency
 ~~~~~~~
@@ -1117,8 +1117,7 @@ Latency
 The target is counted from the cycle a slot starts the block that holds the
 last byte of a chunk (its ``sha_blk_start`` pulse) to the last beat of its
 record, with the first bucket hitting and 200 cycles from AR to the first R
-beat. One stream and a record
-sink that is always ready are assumed.
+beat. One stream and a record sink that is always ready are assumed.
 
 .. list-table::
    :header-rows: 1
@@ -1148,7 +1147,7 @@ Without the padding block the block with the last byte is final, and the
 total is 363. The final-block rule makes the previous chunk of the stream start
 its final block first, and its record is normally out before this one is ready.
 The rest of the 600 cycles covers waits at the shared AR port, the bank output
-and the record port. The measured latency is reported in the README.
+and the record port.
 
 Reads in flight
 ~~~~~~~~~~~~~~~
@@ -1161,29 +1160,23 @@ ARVALID rises through the cycle of its RLAST. At 300 cycles of latency a read
 then spans 308 cycles, and the target of 16.0 to one decimal (at least 15.95)
 allows each ID less than one idle cycle per read on average. Fill and drain
 fall outside the window, because a ready probe is issued at once while IDs are
-free, and at the end no digest waits. Before the pool, a probe held its ID from
-arrival to posting, so a digest waiting for its read always waited at the
-port. An idle ID in the window means either that every probe entry is busy
-without a read to make, or that a ready probe was refused although an ID was
-free.
+free, and at the end no digest waits. An idle ID in the window means either
+that every probe entry is busy without a read to make, or that a ready probe
+was refused although an ID was free.
 
-An ID is idle only when no probe is in ISSUE at its RLAST. Before the pool,
-the ID of a probe was idle for 3 cycles between two buckets of a chain and 7 or
+An ID is idle only when no probe is in ISSUE at its RLAST. One probe alone
+would leave its ID idle for 3 cycles between two buckets of a chain and 7 or
 more between the last read of one digest and the first read of the next (last
-beats, decision, posting, credit, two compare stages, AR register). With the
-same count, ``make unit-index`` measured 15.41 reads with all digests missing
-and 15.61 with half hitting. With the pool and 24 probe entries a probe is
-nearly always in ISSUE when an ID returns, and both tests read 16.000. Chains
-do not change the count, because a chain bucket is one more read from the
-pool.
+beats, decision, posting, credit, two compare stages, AR register). With 24
+probe entries a probe is nearly always in ISSUE when an ID returns. Chains do
+not change the count, because a chain bucket is one more read from the pool.
 
 To keep sixteen reads in flight, digests must arrive about once in 20 cycles,
 far faster than the chunk rate. The figure is therefore a capacity of the
 engine, measured with digests driven back to back by the tests
 ``index_inflight`` (half the digests hit) and ``index_inflight_miss`` (all
 miss) of ``make unit-index``, and at the top level with tiny files by
-``make top_rabin_inflight`` and ``make top_gear_inflight``. The measured means
-are reported in the README.
+``make top_rabin_inflight`` and ``make top_gear_inflight``.
 
 Write-back entries bound the figure when most digests miss. A probe hands its
 miss to a write-back entry, which holds it for one write (insert) or two
@@ -1192,11 +1185,11 @@ retire misses as fast as the reads produce them, that is while the mean write
 time per lookup, divided over 16 write-back entries, stays below the read time
 per lookup divided over 16 IDs. With inserts into buckets that have room and
 writes as slow as reads, the two are about equal, and the eight spare probe
-entries absorb the difference. The all-miss bench spills about one lookup in
-nine and still reads 16.000. A stream in which every lookup spills would hold
-each write-back entry for 600 cycles or more and keep reads near 8. The plan
-had 8 write-back entries, which held reads near 8.7 with all digests missing,
-so the block has 16.
+entries absorb the difference. The all-miss test spills about one lookup in
+nine. A stream in which every lookup spills would hold each write-back entry
+for 600 cycles or more and keep reads near 8 (Design review, row L2). Eight
+write-back entries were too few with all digests missing (Design review, row
+R13), so the block has 16.
 
 RAMs
 ~~~~
@@ -1245,8 +1238,7 @@ The last two stay in flops because they are under 4,096 bits. The largest flop
 arrays sit outside the wrappers on purpose, because they are read or written on
 many ports at once: the SHA slot state (see Storage), the index entries with
 their digests, and the per-tag tables of dispatch and the record unit. The
-synthesized cell count and slack are reported in the README from
-``make synth``.
+synthesized cell counts and slack are given in Synthesis, section Results.
 
 Storage
 -------
