@@ -25,7 +25,7 @@ synthesized netlist (``1_2_yosys.v``) and times that netlist with OpenSTA
    * - clock
      - one clock, 1739 ps (575 MHz)
    * - input and output delay
-     - 20% of the period, maximum; 0, minimum
+     - maximum 20% of the period, minimum 0
    * - corner
      - slow (``RVT_SS`` Liberty), macros from their own Liberty files
    * - operators
@@ -34,12 +34,13 @@ synthesized netlist (``1_2_yosys.v``) and times that netlist with OpenSTA
      - setup on data pins only, ideal clock, no wire load
 
 The reset tree is not built before placement, so recovery and removal checks on
-the asynchronous reset pins are left to the layout run, and ``rst_n`` is a
-false path into the reset synchronizer. The run fails if the netlist is
-missing, if any of the worst slack, total negative slack, cell, flop or macro
-lines cannot be read from the timing report, if the report holds no path, or if
-the worst slack is negative. Its figures go to ``summary_<build>_flat.txt`` in
-the build folder, together with the commit of the sources.
+the asynchronous reset pins are left to the layout runs (Layout, section
+Constraints), and ``rst_n`` is a false path into the reset synchronizer. The
+run fails if the netlist is missing, if any of the worst slack, total negative
+slack, cell, flop or macro lines cannot be read from the timing report, if the
+report holds no path, or if the worst slack is negative. Its figures go to
+``summary_<build>_flat.txt`` in the build folder, together with the commit of
+the sources.
 
 The flow flattens the design, so the whole-design run cannot say where the
 cells sit. ``make synth-units`` therefore runs the same flow a second time with
@@ -199,14 +200,14 @@ byte steps, and registers include the counters.
      - 26
 
 The hierarchy-kept netlists have 2.6% (Rabin) and 3.1% (Gear) more cells than
-the flat ones of the same sources, and about 300 more flops, because constants and unused outputs
-are no longer propagated across unit boundaries. The SHA-256 bank is the
-largest unit, with over a third of the cells and flops, and the staging and
-dispatch unit holds all sixteen ring macros. The builds differ in the loop,
-which holds the eight Gear table copies in the Gear build, in the context,
-which holds the Rabin history macro in the Rabin build, and in the registers,
-which have the write path of the Gear table in the Gear build. Each run took
-30 to 50 minutes.
+the flat ones of the same sources, and about 300 more flops, because constants
+and unused outputs are no longer propagated across unit boundaries. The SHA-256
+bank is the largest unit, with over a third of the cells and flops, and the
+staging and dispatch unit holds all sixteen ring macros. The builds differ in
+the loop, which holds the eight Gear table copies in the Gear build, in the
+context, which holds the Rabin history macro in the Rabin build, and in the
+registers, which have the write path of the Gear table in the Gear build. Each
+run took 30 to 50 minutes.
 
 Netlist tests
 -------------
@@ -226,8 +227,9 @@ and spoils every row it may have written.
 (``*RVT*.v`` and ``empty.v`` from the ASAP7 standard cell folder of the flow),
 with every net and cell state unknown and no random initial values. The bench
 holds every input quiet (valid and ready low, data zero, no APB select), drives
-``rst_n`` from unknown to low for eight cycles and releases it. Starting three cycles after the
-release, when the synchronized reset has risen, it samples ten control outputs
+``rst_n`` from unknown to low for eight cycles and releases it. Starting three
+cycles after the release, when the synchronized reset has risen, it samples ten
+control outputs
 at every falling clock edge for 600 cycles and fails on any X or Z:
 ``s_axis_tready``, ``m_axis_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``,
 ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready``, ``pready``, ``pslverr``
@@ -249,9 +251,10 @@ turns every row of such a table into a blocking assignment in one block that
 runs on the clock edge. The rows of all flops on that clock are merged and
 ordered freely, so a flop whose input comes from another flop, directly or
 through gates, can read that flop's new output instead of the old one. A
-four-flop bench shows it: with the check at the falling edge, Icarus has no
-mismatch in 200 cycles, while in Verilator the ``DFFASRHQNx1`` at the end of
-the chain takes the new output of the ``DFFHQx4`` before it in 55 of them.
+four-flop bench, run by hand and not kept in the repository, shows it. With
+the check at the falling edge, Icarus has no mismatch in 200 cycles, while in
+Verilator the ``DFFASRHQNx1`` at the end of the chain takes the new output of
+the ``DFFHQx4`` before it in 55 of them.
 Whether a given pair races depends on the order Verilator picks, which is why
 the loop netlist leaves the RTL's path within a few beats in Verilator and not
 in Icarus. We found no Verilator option that changes this.
@@ -270,15 +273,16 @@ the same suffix.
 
 The flat netlist of the whole block has over a million one-bit variables, and
 Verilator writes it as about 160 C++ files of functions with 10,000 to 20,000
-lines each. With the ``-O2`` of the RTL builds, g++ had finished none of its
-four compilation units after 17 minutes, nor at ``-O1`` after 20 minutes. A
-single file takes 65 seconds at ``-O1`` and six seconds at ``-O0``, so the
+lines each. When the whole Rabin netlist of commit 4268c66 was built by
+``make netlist-test`` with the ``-O2`` of the RTL builds, g++ had finished
+none of its four compilation units after 17 minutes, nor at ``-O1`` after 20
+minutes. A single file takes 65 seconds at ``-O1`` and six seconds at ``-O0``, so the
 netlist build adds ``-CFLAGS -O0`` (``NETLIST_VFLAGS``), which only slows the
 simulation. ``NETLIST_VMEM`` caps the virtual memory of Yosys and Verilator
 (10,000,000 KiB unless set), so a build that outgrows its share of the machine
-fails instead of crowding other jobs. With the platform's cell models the
-whole netlist is not usable in Verilator. Besides the race above, the build
-was still elaborating after 38 minutes at 4.9 GB and was stopped.
+fails instead of crowding other jobs. With the platform's cell models the whole
+netlist is not usable in Verilator, because of the race above and because its
+build did not finish (see Outcome).
 
 To narrow a failure down, ``make netlist-unit`` takes one unit (``NETLIST_UNIT``,
 ``sd_loop`` by default) from the netlist of ``make synth-units``, puts it in
@@ -376,19 +380,18 @@ its RTL predates the value of the ID register and the bring-up check fails on
 it. Its test was run from a copy of the sources of that commit, with the
 current ``dv/netlist`` and with the probe of the performance tests left out
 under ``SD_NETLIST`` as in the current testbench. It ran ``single_random`` with
-seed 1 at about 180 cycles per second, against 12,600 for the RTL. On the RTL
-of commit e7f0f2d, the same test and seed pass with the same 84 chunks in the
-same 274,003 cycles, in 22 seconds (``make top_rabin_single_random``), and so
-does the Rabin netlist of that commit with the current testbench. The Gear
-netlist of commit e7f0f2d has been through the reset check only.
+seed 1 at about 180 cycles per second. On the RTL of commit e7f0f2d, the same
+test and seed pass with the same 84 chunks in the same 274,003 cycles, in 22
+seconds or about 12,600 cycles per second (``make top_rabin_single_random``),
+and so does the Rabin netlist of that commit with the current testbench. The
+Gear netlist of commit e7f0f2d has been through the reset check only.
 
-The ``sd_loop`` harness fails: in cycle 341, within the first beats of the
+The ``sd_loop`` harness fails. In cycle 341, within the first beats of the
 test, the staging checker reports that the stream's write pointer passed its
-reservation. We traced
-the cause to the simulator, not the design. A random-stimulus comparison of the
-loop netlist against the loop RTL, run by hand with both in one bench, differs
-from the first beats in Verilator 5.052, while in Icarus the same bench and
-netlist stay in step with the RTL over 3,000 cycles (1,478 beats and 236 cuts).
-The cause is the UDP race described above. The test is listed in the known
-failures. With the Liberty cell functions, the same netlist passes the same
-test on the same unit netlist, and seeds 2 and 3 pass as well.
+reservation. We traced the cause to the simulator, not the design. A
+random-stimulus comparison of the loop netlist against the loop RTL, run by
+hand with both in one bench, differs from the first beats in Verilator 5.052,
+while in Icarus the same bench and netlist stay in step with the RTL over 3,000
+cycles (1,478 beats and 236 cuts). The cause is the UDP race described above.
+The test is listed in the known failures. With the Liberty cell functions the
+same unit netlist passes the same test, and seeds 2 and 3 pass as well.
