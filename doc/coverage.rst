@@ -7,8 +7,7 @@ Verilator's coverage counters, runs every top-level test and every index
 test on seed 1, merges the counts with ``verilator_coverage`` and checks the
 figures for the files under ``rtl/``. Each build is checked on its own
 top-level tests, and all runs are checked together. The same run counts the
-cover points of the test plan. The target fails when a figure is under 90%, a
-cover point was never reached, a test failed or an exclusion no longer holds.
+cover points of the test plan.
 
 What is counted
 ---------------
@@ -59,7 +58,7 @@ Running it
    make -j3 coverage COV_SEED=2 COV_JOBS=4
 
 ``-j3`` builds the three simulators side by side. The tests then run
-``COV_JOBS`` at a time (default: every core). Everything goes to
+``COV_JOBS`` at a time (every core by default). Everything goes to
 ``build/cov``:
 
 .. list-table::
@@ -193,12 +192,13 @@ Results
 -------
 
 The figures below come from ``make -j2 coverage COV_JOBS=3`` at commit
-``c06ad5f`` on seed 1: 39 top-level tests on each build and 10 index bench
-tests, all passing, and every cover point reached. The three excluded points
-are left out of the counts. A unit is a folder of ``rtl/``, so the register
-block is part of ``record``. The run took 68 minutes of wall time and 44
-minutes of CPU time on a shared 8-core machine under a load of about 20, most
-of it to build the three simulators.
+``c06ad5f``, whose RTL is that of release 1.0, on seed 1. The run had 39
+top-level tests on each build and 10 index bench tests, all passing, and it
+reached every cover point. The three excluded points are left out of the
+counts. A unit is a folder of ``rtl/``, so the register block is part of
+``record``. The run took 68 minutes of wall time and 44 minutes of CPU time on
+a shared 8-core machine under a load of about 20, most of it to build the three
+simulators.
 
 .. list-table::
    :header-rows: 1
@@ -304,8 +304,9 @@ Run time in CI
 
 ``.ci/run`` runs lint, elab, test, formal, coverage and the mutant shares of
 every unit, one stage after the other, and prints the wall and CPU seconds of
-each stage and of the whole run, in lines such as ``ci: test <wall> s, <cpu> s CPU``.
-It must end within half an hour on an idle 8-core machine.
+each stage and of the whole run, in lines such as ``ci: test <wall> s, <cpu> s
+CPU``. It is meant to end within half an hour on an idle 8-core machine. That
+has not been measured, because CI has run only beside other jobs.
 
 Most of the CPU time goes to compiling the Verilator models, so CI sends the
 C++ compiles through ccache. The cache starts empty with the build folder. It
@@ -369,8 +370,9 @@ leaves its verdict in ``results/top_gear_aborts_seed7`` and its log in
 and fails when any run failed or left no verdict. A run listed in the
 known-failures list counts as a known failure there and does not fail it.
 
-Before release 1.0 we ran ``make -j2 JOBS=2 sweep`` on seeds 2 to 14, which
-is 28 tests on both builds at 13 seeds, or 728 runs. All 728 passed. The
-default seeds 15 to 20 were not run. With two simulations at a time the runs
-took about 110 minutes on the shared 8-core machine. ``final_lengths`` and
-``second_pass`` also passed on seeds 2 to 6 on both builds (20 runs).
+Before release 1.0 we ran ``make -j2 JOBS=2 sweep`` on seeds 2 to 14, on the
+sources of commit 1fb3697 (the RTL of release 1.0). That is 28 tests on both
+builds at 13 seeds, or 728 runs, and all 728 passed. The default seeds 15 to 20
+were not run. With two simulations at a time the runs took about 110 minutes on
+the shared 8-core machine. ``final_lengths`` and ``second_pass`` also passed on
+seeds 2 to 6 on both builds, in 20 runs of ``make sweep`` on the same sources.
