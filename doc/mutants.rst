@@ -13,14 +13,14 @@ How the lines are drawn
 -----------------------
 
 ``dv/mutants/draw.py`` reads the RTL of the seven units (ingress, loop,
-staging, sha, index, record, regs) and keeps the lines that carry logic and
-fit on one line: continuous and procedural assignments, ``if`` conditions and
-case items. Declarations, comments, port lists, instance connections,
-``for`` headers, preprocessor lines and statements that span lines are left
-out. A net declaration with an assignment (``wire pick = ...``) counts as a
-continuous assignment. Reset branches are left out too, because most of them clear data flops
-whose value never gets past a valid bit. The glue in ``sd_top`` and the RAM
-and reset wrappers have no unit bench and are not drawn.
+staging, sha, index, record, regs) and keeps the lines that carry logic and fit
+on one line: continuous and procedural assignments, ``if`` conditions and case
+items. Declarations, comments, port lists, instance connections, ``for``
+headers, preprocessor lines and statements that span lines are left out. A net
+declaration with an assignment (``wire pick = ...``) counts as a continuous
+assignment. Reset branches are left out too, because most of them clear data
+flops whose value never gets past a valid bit. The glue in ``sd_top`` and the
+RAM and reset wrappers have no unit bench and are not drawn.
 
 Every kept line is put in one of two classes. A line is control logic when it
 is a condition, when the signal it assigns is named as state, a handshake, an
@@ -133,8 +133,8 @@ verdict other than killed or waived is a failure of the run.
      - the line is gone, or the test fails without the mutant
 
 A survivor needs either a new test that kills it or a proof with ``eqy`` or
-``mcy`` that the mutant is equivalent to the design. At most two survivors may
-be waived, each with its reason written here.
+``mcy`` that the mutant is equivalent to the design. The reason of each waived
+survivor is given under Survivors below.
 
 The mutants
 -----------
@@ -380,19 +380,19 @@ Results
 -------
 
 The whole table was run with ``make mutants MUTANT_JOBS=2 JOBS=1`` at commit
-``c06ad5f``, and the run ended with ``29 passed, 0 failed, 1 waived``. The
-runner's baseline passed on all eight targets. 29 of the 30 mutants were
-killed, and m03 survived and is waived. Every kill came from the named test's own
-check, an assertion of a bound checker or the bench's cycle watchdog (``no
-progress``), and no row was decided by a build error or a time-out. A killed
-mutant is listed with its first failing test and the check that tripped, so
-``index_chain`` stands for whichever index test came first by name.
+``c06ad5f``, whose RTL is that of release 1.0, and the run ended with
+``29 passed, 0 failed, 1 waived``. The runner's baseline passed on all eight
+targets. 29 of the 30 mutants were killed, and m03 survived and is waived.
+Every kill came from the named test's own check, an assertion of a bound
+checker or the bench's cycle watchdog (``no progress``), and no row was decided
+by a build error or a time-out. A killed mutant is listed with its first
+failing test and the check that tripped, so ``index_chain`` stands for
+whichever index test came first by name.
 
-The time of a row covers copying, building and running one mutant. Two
-runners shared a loaded eight-core machine (load average about 20) with one
-compile job each, so an unloaded machine will be faster. The baselines took
-320 s (ingress) to 1432 s (sha) each, and the whole run took 92 minutes of
-wall time and 101 minutes of CPU time.
+The time of a row covers copying, building and running one mutant. Two runners
+shared a loaded eight-core machine (load average about 20) with one compile job
+each. The baselines took 320 s (ingress) to 1432 s (sha) each, and the whole
+run took 92 minutes of wall time and 101 minutes of CPU time.
 
 Before that run, the five rows whose file had changed since their last run
 were run on their own at commit ``ab62a08`` with
