@@ -31,7 +31,7 @@ Reset applies to the whole block and its AXI peers together. Every register
 returns to its reset value, every stream is closed, every record and index
 operation in flight is lost, and the contents of the internal RAMs are
 undefined. Nothing in the block depends on them. The index in memory is not
-reset with the block: a reset while the block is running can leave entries in
+reset with the block. A reset while the block is running can leave entries in
 memory whose NEW record was never delivered, and buckets linked from the free
 list. After such a reset, software must clear the index, or rebuild it from the
 records it received, and then set LOCATOR_NEXT and the free list to match,
@@ -81,8 +81,8 @@ Ports
    * - ``s_axis_tkeep``
      - in
      - 8
-     - lane i holds a stream byte when bit i is set; any pattern, including
-       sparse and all-zero
+     - lane i holds a stream byte when bit i is set, and any pattern is legal,
+       including sparse and all-zero
    * - ``s_axis_tid``
      - in
      - 4
@@ -210,8 +210,7 @@ Ports
    * - ``pwdata``, ``pstrb``
      - in
      - 32, 4
-     - write data and strobes; a write with ``pstrb`` other than 4'hF is
-       refused with PSLVERR
+     - write data and strobes
    * - ``pprot``
      - in
      - 3
@@ -239,10 +238,10 @@ the first kept byte of the instance.
 
 Only kept bytes belong to the stream. They are taken in lane order, so a beat
 with TKEEP 8'b1010_0001 contributes lanes 0, 5 and 7 in that order. A beat with
-no kept bytes is legal and contributes nothing. When it carries TLAST it ends the
-instance; an instance may have no bytes at all. The chunk boundaries depend
-only on the byte sequence of each instance, never on how it was split into
-beats, which lanes were kept, or how streams were interleaved.
+no kept bytes is legal and contributes nothing. When it carries TLAST it ends
+the instance, so an instance may have no bytes at all. The chunk boundaries
+depend only on the byte sequence of each instance, never on how it was split
+into beats, which lanes were kept, or how streams were interleaved.
 
 ``s_axis_tready`` is low while CTRL.ENABLE is clear. While it is set,
 accepted beats pass through an input buffer of two beats. When the stream of
@@ -479,8 +478,8 @@ addresses are computed modulo 2^48.
    * - 6:2
      - 0
    * - 47:7
-     - address of the overflow bucket, bits 47:7 (its bits 6:0 are 0); 0 means
-       none
+     - address of the overflow bucket, bits 47:7 (its bits 6:0 are 0), or 0
+       for none
    * - 63:48
      - 0
 
@@ -505,11 +504,10 @@ At the end of the chain a miss inserts:
   locator is used.
 * Otherwise the probe spills. It takes a bucket from the free list, writes it
   whole with the digest and locator in entry 0, zeros in entries 1 and 2,
-  count 1 and no overflow, waits
-  for that write's response, and then writes the new bucket's address into the
-  control word of the old bucket. If the free list is empty, the probe waits
-  (IRQ_STATUS.FREE_EMPTY), while other probes continue, until software pushes
-  a bucket.
+  count 1 and no overflow, waits for that write's response, and then writes
+  the new bucket's address into the control word of the old bucket. If the
+  free list is empty, the probe waits (IRQ_STATUS.FREE_EMPTY), while other
+  probes continue, until software pushes a bucket.
 
 The locator of an insert is the value of LOCATOR_NEXT, which then counts up by
 one. A locator is used for exactly one insert attempt, and chunks merged with
@@ -520,8 +518,9 @@ If the failed write is the new bucket of a spill, no link is written and the
 bucket taken from the free list is not returned to it. If the failed write is
 the link, the new bucket has been written but is not reachable. In both cases
 software must reclaim the bucket itself. A failed insert may leave an entry in
-memory, which a later probe then reports as DUPLICATE with the same locator. Each distinct digest is
-reported NEW exactly once per index, provided no write error occurs.
+memory, which a later probe then reports as DUPLICATE with the same locator.
+Each distinct digest is reported NEW exactly once per index, provided no write
+error occurs.
 
 Memory transactions
 ~~~~~~~~~~~~~~~~~~~
@@ -670,7 +669,7 @@ C header ``sd_regs.h``.
      - FREE_PUSH_HI
      - WO
      - 
-     - bits 47:32 in bits 15:0; the write pushes the address
+     - bits 47:32 in bits 15:0, and the write pushes the address
    * - 0x060
      - FREE_LEVEL
      - RO
@@ -696,8 +695,8 @@ C header ``sd_regs.h``.
      - GEAR_DATA_HI
      - WO, config
      - 
-     - bits 63:32; the write stores the word at GEAR_INDEX and increments
-       GEAR_INDEX
+     - bits 63:32, and the write stores the word at GEAR_INDEX and
+       increments GEAR_INDEX
    * - 0x100 + 8n
      - counter n, LO
      - RO
@@ -711,8 +710,8 @@ C header ``sd_regs.h``.
 
 The registers marked config are configuration. A write to them is accepted
 only while CTRL.ENABLE is clear and STATUS.IDLE is set. At any other time it
-gives PSLVERR and has no effect. The Gear window exists only in the Gear build;
-in the Rabin build its three registers are unmapped.
+gives PSLVERR and has no effect. The Gear window exists only in the Gear build.
+In the Rabin build its three registers are unmapped.
 
 PSLVERR is returned, and the write has no effect, for:
 
@@ -834,9 +833,9 @@ are therefore a prefix of its chunks, followed by one ABORT record.
 Exactly one ABORT record is sent for each stream bit of an accepted ABORT
 write, also when the stream had no open instance. Its count field gives the
 number of stream instances that were squashed. It is 1 in the usual case, 0
-when nothing was open, and 2 or more when an earlier instance had been accepted up to its TLAST
-but its last beats were still queued, so that its tail and its END record were
-lost as well. Nothing of any other stream changes.
+when nothing was open, and 2 or more when an earlier instance had been accepted
+up to its TLAST but its last beats were still queued, so that its tail and its
+END record were lost as well. Nothing of any other stream changes.
 
 An ABORT or RELEASE write takes effect in the cycle after the access phase in
 which ``pready`` completes it. We call that the abort cycle. A beat accepted up
@@ -896,39 +895,39 @@ Where requests meet
      - the beat is discarded by the drop state
    * - ABORT write and the cut of the stream's open chunk in the same cycle
      - a beat still inside the chunker in that cycle is discarded, so the chunk
-       is dropped; a cut whose beat has already left the chunker stands
+       is dropped, while a cut whose beat has already left the chunker stands
    * - ABORT write and the digest of a cut chunk of that stream reaching the
        index in the same cycle
      - the chunk is unaffected and keeps its record
    * - ABORT and RELEASE of the same stream in one cycle
-     - not possible, they are separate registers; RELEASE before ABORT has no
-       effect on a stream that is not in the drop state
+     - not possible, because they are separate registers, and a RELEASE before
+       the ABORT has no effect on a stream that is not in the drop state
    * - two ABORT writes in a row
-     - two ABORT records; the second has count 0; the first already counts as
-       outstanding in the access phase of the second
+     - two ABORT records, the second with count 0, and the first already
+       counts as outstanding in the access phase of the second
    * - ABORT write selecting a stream whose ABORT_FULL bit is set
-     - PSLVERR; no effect on any stream of the mask, no ABORT record, not
-       counted in ABORTS
+     - PSLVERR, with no effect on any stream of the mask, no ABORT record and
+       no count in ABORTS
    * - ABORT write and the last beat of one of the stream's ABORT records in
        the access phase or the cycle before
      - the record is still outstanding, so the write is refused if it is the
-       stream's fourth; from the second cycle after that beat it no longer
+       stream's fourth, and from the second cycle after that beat it no longer
        counts
    * - refused ABORT write and a beat of the same stream accepted in its access
        phase or later
      - the beat belongs to the stream's instance as if no write had been made
    * - refused ABORT write and RELEASE, FREE_PUSH or a counter read
-     - each is unaffected by the refusal; DROP does not change
+     - each is unaffected by the refusal, and DROP does not change
    * - ABORT write and a read of ABORT_FULL
-     - a read returns the value in its own access phase; a write accepted in
-       an earlier access phase is already included
+     - a read returns the value in its own access phase, which includes a
+       write accepted in an earlier access phase
    * - ABORT or RELEASE write and a read of DROP
      - DROP changes three cycles after the write's access phase, so a read in
        the transfer right behind the write, with no idle cycle between, still
        returns the old bits, and a read one cycle later returns the new ones
    * - equal digests in flight
-     - one memory probe, the others DUPLICATE with its locator; which one is
-       NEW is free
+     - one memory probe, the others DUPLICATE with its locator, and which one
+       is NEW is free
    * - digests of one home bucket in flight
      - probes run in arrival order at the index
    * - RLAST of a read and the next AR
@@ -938,8 +937,9 @@ Where requests meet
      - which lookup gets the next free ID is free, and lookups of one home
        bucket keep their arrival order
    * - FREE_PUSH_HI write and a spill taking a bucket in the same cycle
-     - both happen; the level changes by the difference, and a push into a full
-       list is refused with PSLVERR even if a bucket is taken in that cycle
+     - both happen and the level changes by the difference, but a push into a
+       full list is refused with PSLVERR even if a bucket is taken in that
+       cycle
    * - configuration write and CTRL.ENABLE
      - a configuration write is refused unless ENABLE is clear and the block is
        idle
