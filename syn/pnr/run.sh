@@ -14,23 +14,23 @@ root=$(realpath "$(dirname "$0")/../..")
 
 # Sizes are localparams of sd_params.vh, so a reduced run gets its own copy of
 # that file with the listed values changed, ahead of rtl/include.
-# run          top module          build  util  sizes
+# run               top module          build  util  sizes
 runs="
-loop_rabin     sd_loop             rabin  40    -
-loop_gear      sd_loop             gear   40    -
-front          sd_pnr_front        rabin  40    -
-regs           sd_regs             gear   40    -
-sha_bank       sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
-index_match    sd_index_match      rabin  40    -
-index_rd       sd_index_rd         rabin  4     -
-index_wr       sd_index_wr         rabin  3     -
-index_post     sd_index_post       rabin  15    -
-index_free     sd_index_free       rabin  40    -
-index_probe    sd_index_probe      rabin  40    -
-index_wb       sd_index_wb         rabin  40    -
-record         sd_record           rabin  40    SD_NUM_TAGS=8
-builder        sd_block_builder    rabin  40    -
-staging        sd_staging          rabin  40    SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1
+loop_rabin          sd_loop             rabin  40    -
+loop_gear           sd_loop             gear   40    -
+front               sd_pnr_front        rabin  40    -
+regs                sd_regs             gear   40    -
+sha_bank            sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
+index_match_harness sd_pnr_index_match  rabin  40    -
+index_rd_harness    sd_pnr_index_rd     rabin  40    -
+index_wr_harness    sd_pnr_index_wr     rabin  40    -
+index_post_harness  sd_pnr_index_post   rabin  40    -
+index_free          sd_index_free       rabin  40    -
+index_probe         sd_index_probe      rabin  40    -
+index_wb            sd_index_wb         rabin  40    -
+record              sd_record           rabin  40    SD_NUM_TAGS=8
+builder             sd_block_builder    rabin  40    -
+staging             sd_staging          rabin  40    SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
