@@ -16,6 +16,8 @@ Each run has one top module. Most runs lay out a unit of the RTL unchanged.
 The front end is a small harness under ``syn/pnr`` that wires the reset
 synchronizer, ingress, issue scheduler and context table exactly as
 ``sd_top`` does, so the paths between them are timed as in the block.
+Four sub-modules of the index are laid out in harnesses as well (see Index
+harnesses below).
 
 The sizes of the block (streams, engines, slots, tags, index entries) are
 localparams in the size include, not module parameters. A reduced run
@@ -27,12 +29,11 @@ same logic at fewer copies and is not a configuration of the product.
 
 The cell counts are those of the flow's own synthesis of each top module, read
 from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
-``make pnr``). The counts of ``index_rd``, ``index_match``, ``index_free``,
+``make pnr``). The counts of the four index harness runs, ``index_free``,
 ``index_probe``, ``index_wb``, ``regs`` and ``front`` are those of the release
-sources,
-and the others were taken before the index read ID pool and the record locator
-RAM. Full-size counts of units that exceed the run
-limit are given for reference.
+sources, and the others were taken before the index read ID pool and the
+record locator RAM. Full-size counts of units that exceed the run limit are
+given for reference.
 
 .. list-table::
    :header-rows: 1
@@ -78,30 +79,34 @@ limit are given for reference.
      - 40,522
      - two ``sd_sha_engine`` (19,472 each alone) with two ``sd_sha_slot``
        each
-   * - ``index_match``
-     - ``sd_index_match``
+   * - ``index_match_harness``
+     - ``sd_pnr_index_match`` (harness)
+     - Rabin
+     - full (40 entries)
+     - 30,954
+     - ``sd_index_match`` (20,208 alone), load of the stored digests, fold
+       of the stage B digest
+   * - ``index_rd_harness``
+     - ``sd_pnr_index_rd`` (harness)
      - Rabin
      - full
-     - 16,731
-     - digest compare over all 32 entries
-   * - ``index_rd``
-     - ``sd_index_rd``
+     - 21,727
+     - ``sd_index_rd`` (14,692 alone) with ``sd_index_rr``, load of the probe
+       buckets and digests, fold of the beat data
+   * - ``index_wr_harness``
+     - ``sd_pnr_index_wr`` (harness)
      - Rabin
      - full
-     - 14,692
-     - ``sd_index_rr``
-   * - ``index_wr``
-     - ``sd_index_wr``
+     - 17,205
+     - ``sd_index_wr`` (9,058 alone) with ``sd_index_rr``, load of the
+       write-back buckets, locators and digests
+   * - ``index_post_harness``
+     - ``sd_pnr_index_post`` (harness)
      - Rabin
      - full
-     - 9,058
-     - ``sd_index_rr``
-   * - ``index_post``
-     - ``sd_index_post``
-     - Rabin
-     - full
-     - 7,098
-     - waiter links behind ``sd_ram_1r1w``
+     - 13,111
+     - ``sd_index_post`` (10,078 alone) with its waiter links behind
+       ``sd_ram_1r1w``, load of the retired entry fields
    * - ``index_free``
      - ``sd_index_free``
      - Rabin
@@ -145,11 +150,12 @@ unit 70,540 and staging 84,016. The index cannot be reduced through its
 sizes, because its entry numbers are tied to the 4-bit AXI ID (the posting
 queue needs more than 16 entries in all, and a build with 2 probe and 2
 write-back entries does not elaborate). It is therefore laid out by its
-sub-modules. The block builder alone is 32,384 cells and does not shrink with
-the tags, so ``staging`` stays above the limit even at 8 tags and 2 slots (it
-was 66,825 cells at 16 tags and 52,647 at 16 tags and 4 slots). We keep it,
-because it is the only run that contains ``sd_staging`` and ``sd_dispatch``,
-and lay out the builder once more at full size.
+sub-modules, four of them inside harnesses. The block builder alone is 32,384
+cells and does not shrink with the tags, so ``staging`` stays above the limit
+even at 8 tags and 2 slots (it was 66,825 cells at 16 tags and 52,647 at 16
+tags and 4 slots). We keep it, because it is the only run that contains
+``sd_staging`` and ``sd_dispatch``, and lay out the builder once more at full
+size.
 
 Together the runs contain every module under ``rtl/``. Two pieces of glue are
 laid out only inside the full block. One is ``sd_top`` itself, which is wiring,
@@ -162,6 +168,102 @@ The Gear build differs from the Rabin build only in the loop, the context's
 history and the register file's Gear table port. The loop is therefore laid
 out on both builds, ``regs`` on the Gear build and ``front`` on the Rabin
 build, whose context has the history.
+
+Index harnesses
+---------------
+
+Four sub-modules of the index carry the index's internal buses as ports. At
+the sizes that ``sd_index`` gives them, ``sd_index_match`` has 10,946 I/O
+pins, ``sd_index_rd`` 7,549, ``sd_index_wr`` 6,759 and ``sd_index_post``
+3,583, far more than a die at 40% utilization has room for (see Results). Each
+is therefore laid out inside a harness under ``syn/pnr`` that instantiates the
+sub-module once, with the parameters of ``sd_index``, and reads its RTL
+unchanged. The harness keeps as ports the ports of the index itself (the AXI
+channels, the digest from the SHA-256 bank and the register fields) and the
+narrow control between sub-modules, such as the per-entry request, issue,
+grant and waiter bits and the beat and retirement signals. Every per-entry
+field wider than two bits and every data bus wider than 64 bits between the
+sub-modules is driven or captured inside the harness instead.
+
+A wide input bus is driven by ``sd_pnr_load``, a shift register of one flop
+per bit that is loaded from eight input pins (``load_in``) and shifts every
+cycle. Synthesis can neither merge its flops nor tie any of them to a
+constant, so every input bit of the sub-module keeps its own logic. A wide
+output bus is captured by ``sd_pnr_fold`` in one flop per bit, and the
+captured bits are folded by XOR trees into eight registered outputs, so every
+output bit of the sub-module stays observable and is kept. We chose a shift
+register over a register bank written through an address for two reasons.
+The bank needs a multiplexer per bit on top of the flop, which would add
+about 10,000 cells to the match harness and take it past 40,000. And although
+a link of the chain has no logic between its flops, it had 37.6 ps of hold
+slack at BC when we timed the synthesized ``index_match_harness`` netlist with
+OpenSTA and ideal clocks, so hold repair only has work where the clock tree
+skews two neighbouring flops by more than that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 10 12 12 10
+
+   * - Run
+     - Pins
+     - Loaded bits
+     - Folded bits
+     - Sub-module alone
+     - Harness cells
+     - Total cells
+   * - ``index_match_harness``
+     - 466
+     - 10,240
+     - 256
+     - 20,208
+     - 10,752
+     - 30,954
+   * - ``index_rd_harness``
+     - 309
+     - 7,128
+     - 128
+     - 14,692
+     - 7,384
+     - 21,727
+   * - ``index_wr_harness``
+     - 335
+     - 6,432
+     - 0
+     - 9,058
+     - 6,432
+     - 17,205
+   * - ``index_post_harness``
+     - 191
+     - 3,400
+     - 0
+     - 10,078
+     - 3,400
+     - 13,111
+
+The harness cells are the load and capture flops, eight fold flops per
+folded bus and the XOR gates of the fold. The total is read from the run's
+``synth_stat`` report (``syn/pnr/run.sh -s``). The count of a sub-module alone
+is that of the flow's synthesis with the sub-module as top module, except for
+``sd_index_match``, whose default of 32 entries differs from the 40 (24 probe
+and 16 write-back entries) that ``sd_index`` gives it. Alone at 32 entries it
+is 16,731 cells, which is the earlier ``index_match`` run, and its 20,208
+cells at 40 entries are read from the harness run synthesized with
+``SYNTH_HIERARCHICAL=1``, which keeps it as a module of its own in the report.
+Because the flow synthesizes the harness and the sub-module flat, it maps the
+sub-module's select logic somewhat differently when the inputs come from
+flops, so a total differs from the sum of its parts by -367 (``index_post``)
+to +1,715 cells (``index_wr``).
+
+The timing of a harness run means less than that of the other runs on the
+loaded and folded buses. Their paths start or end at harness flops inside the
+same die, with a whole clock period and the same clock tree, and are not
+held to the 20% port budget of the other runs. A pass shows that the
+sub-module's own logic on those buses fits the clock, for example the compare
+of the 40 stored digests in ``sd_index_match``, but it says nothing of the
+neighbouring sub-module that drives the bus in ``sd_index`` or of the wires
+between them. Those paths are timed only before placement, in the
+whole-design synthesis (``make synth``). The ports that a harness keeps are
+constrained like those of every other run.
 
 Constraints
 -----------
@@ -200,10 +302,9 @@ command line, so every run uses the same settings:
   both corners, ``CORNER = WC`` for synthesis and repair;
 - slang front end and ``-noabc`` synthesis, so adders are not mapped to ripple
   chains;
-- core utilization 40% and placement density 0.5, macro halo 2 um, except
-  that the index sub-modules ``sd_index_rd``, ``sd_index_wr`` and
-  ``sd_index_post`` get 4%, 3% and 15%, because their thousands of ports need
-  that much die edge (the I/O placer refused 40% with PPL-0024);
+- core utilization 40% in every run, placement density 0.5 and macro halo
+  2 um (the pin-bound index sub-modules are laid out in harnesses, so they
+  need no larger die);
 - last-gasp timing repair skipped to save run time, because a unit that
   misses is fixed in the RTL.
 
@@ -457,35 +558,39 @@ violations still open, when the machine ran out of memory and the kernel
 stopped its router. The second ``index_rd`` attempt was routing beside it at
 17.6 GB. The second ``front`` attempt ran beside small runs only.
 
-The index sub-modules carry the index's internal buses as ports.
-``sd_index_match`` has 8,882 I/O pins, ``sd_index_rd`` 7,549, ``sd_index_wr``
-6,759 and ``sd_index_post`` 3,583. At 40% utilization their dies have room for
-2,000 to 3,300 pins, and the I/O placer refuses them (PPL-0024). With the die
-enlarged for its pins (4% utilization), ``index_rd`` was placed and passed CTS,
-but detailed routing over the large and nearly empty die needed 17.9 GB at 30%
-and we stopped it. ``index_post`` at 15% reached 80% of detailed routing with
-1,475 violations open before it was stopped for time. These runs say nothing
-about the logic, only that this partition does not suit the index. Laying the
-index out whole at reduced sizes needs its entry numbers to be separated from
-the 4-bit AXI ID first (see the partition above), and that is open.
+The ``index_match``, ``index_rd``, ``index_wr`` and ``index_post`` attempts
+laid out the index sub-modules alone, with the index's internal buses as
+ports. ``sd_index_match`` had 8,882 I/O pins (at its default of 32 entries),
+``sd_index_rd`` 7,549, ``sd_index_wr`` 6,759 and ``sd_index_post`` 3,583. At
+40% utilization their dies have room for 2,000 to 3,300 pins, and the I/O
+placer refuses them (PPL-0024). With the die enlarged for its pins (4%
+utilization), ``index_rd`` was placed and passed CTS, but detailed routing
+over the large and nearly empty die needed 17.9 GB at 30% and we stopped it.
+``index_post`` at 15% reached 80% of detailed routing with 1,475 violations
+open before it was stopped for time. These runs say nothing about the logic,
+only that the sub-modules cannot be laid out with their buses as ports. The
+four index harness runs replace them at 40% utilization with 191 to 466 pins
+(see Index harnesses). A layout of the whole index at reduced sizes would
+still need its entry numbers to be separated from the 4-bit AXI ID first, and
+that is open.
 
 Not run
 -------
 
-The runs ``sha_bank`` (40,522 cells, two engines and four slots),
-``builder`` (32,384), ``record`` (26,435 at 8 tags) and ``staging`` (45,665,
-over the limit of a run) have not been made at the release sources, and
-``index_wr`` not past its refused I/O placement. On the shared machine a run
-of 25,000 cells took over an hour, and the detailed routing of ``front``
-needed 8.5 GB, so we ran two at a time and gave the time to the runs listed
-above. Their cell counts in the partition table come from the flow's synthesis
-step alone (the ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top
-module and every reduced size elaborates and synthesizes, but nothing past
-synthesis has been measured for them. As a first reading of the largest logic,
-the synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of
-+922 ps at WC before placement, with ideal clocks and no wires, and the whole
-design has +230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before
-placement (``make synth``).
+The runs ``sha_bank`` (40,522 cells, two engines and four slots), ``builder``
+(32,384), ``record`` (26,435 at 8 tags) and ``staging`` (45,665, over the limit
+of a run) have not been made at the release sources, and the four index harness
+runs are newer than the results above. On the shared machine a run of 25,000
+cells took over an hour, and the detailed routing of ``front`` needed 8.5 GB,
+so we ran two at a time and gave the time to the runs listed above. Their cell
+counts in the partition table come from the flow's synthesis step alone (the
+``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every
+reduced size elaborates and synthesizes, but nothing past synthesis has been
+measured for them. As a first reading of the largest logic, the synthesized
+netlist of one ``sd_sha_engine`` has a worst setup slack of +922 ps at WC
+before placement, with ideal clocks and no wires, and the whole design has
++230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before placement
+(``make synth``).
 
 A second ``front`` attempt at the release sources was still in detailed
 routing when these results were taken.
