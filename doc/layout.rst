@@ -240,19 +240,22 @@ skews two neighbouring flops by more than that.
      - 3,400
      - 13,111
 
-The harness cells are the load and capture flops, eight fold flops per
-folded bus and the XOR gates of the fold. The total is read from the run's
-``synth_stat`` report (``syn/pnr/run.sh -s``). The count of a sub-module alone
-is that of the flow's synthesis with the sub-module as top module, except for
-``sd_index_match``, whose default of 32 entries differs from the 40 (24 probe
-and 16 write-back entries) that ``sd_index`` gives it. Alone at 32 entries it
-is 16,731 cells, which is the earlier ``index_match`` run, and its 20,208
-cells at 40 entries are read from the harness run synthesized with
-``SYNTH_HIERARCHICAL=1``, which keeps it as a module of its own in the report.
-Because the flow synthesizes the harness and the sub-module flat, it maps the
-sub-module's select logic somewhat differently when the inputs come from
-flops, so a total differs from the sum of its parts by -367 (``index_post``)
-to +1,715 cells (``index_wr``).
+The harness cells are the load and capture flops, eight fold flops per folded
+bus and the XOR gates of the fold. Each run keeps every flop of its sub-module
+(502 in ``sd_index_rd``, for example, alone and in the harness), so synthesis
+has removed none of the sub-module's state.
+
+The total is read from the run's ``synth_stat`` report (``syn/pnr/run.sh -s``).
+The count of a sub-module alone is that of the flow's synthesis with the
+sub-module as top module, except for ``sd_index_match``, whose default of 32
+entries differs from the 40 (24 probe and 16 write-back entries) that
+``sd_index`` gives it. Alone at 32 entries it is 16,731 cells, which is the
+earlier ``index_match`` run, and its 20,208 cells at 40 entries are read from
+the harness run synthesized with ``SYNTH_HIERARCHICAL=1``, which keeps it as a
+module of its own in the report. Because the flow synthesizes the harness and
+the sub-module flat, it maps the sub-module's select logic somewhat differently
+when the inputs come from flops, so a total differs from the sum of its parts
+by -367 (``index_post``) to +1,715 cells (``index_wr``).
 
 The timing of a harness run means less than that of the other runs on the
 loaded and folded buses. Their paths start or end at harness flops inside the
