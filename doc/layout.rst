@@ -3,8 +3,8 @@ Layout
 
 The block is laid out with the stock OpenROAD flow on ASAP7, at 575 MHz (1739
 ps) on one clock, and signed off at the slow (WC) and fast (BC) corners. Whole,
-the Rabin build synthesizes to about 457,000 cells (``make synth``), far past
-the 40,000 cells that one flow run handles in reasonable time and memory. We
+the Rabin build synthesizes to 458,927 cells at the release sources (``make
+synth``), far past the limit of about 40,000 cells that we set for one run. We
 therefore lay it out unit by unit, and where a unit is still too large, at
 reduced sizes. ``make pnr`` runs every unit of the partition below one after
 the other, with one config and one SDC, and then checks every run.
@@ -116,7 +116,7 @@ given for reference.
    * - ``index_probe``
      - ``sd_index_probe``
      - Rabin
-     - full (one entry of 16)
+     - full (one entry of 24)
      - 1,921
      -
    * - ``index_wb``
@@ -145,23 +145,22 @@ given for reference.
      - ``sd_dispatch``, ``sd_tag_pool``, ``sd_block_builder``, sixteen ring
        macros (``fakeram_256x128``) behind ``sd_ram_1p``
 
-At full size the bank is about 146,000 cells, the index 104,194, the record
-unit 70,540 and staging 84,016. The index cannot be reduced through its
+At full size and the release sources (``make synth-units``, Rabin build) the
+bank is 165,783 cells, the index 130,775, the record unit 48,093 and staging
+with dispatch 84,633. The index cannot be reduced through its
 sizes, because its entry numbers are tied to the 4-bit AXI ID (the posting
 queue needs more than 16 entries in all, and a build with 2 probe and 2
 write-back entries does not elaborate). It is therefore laid out by its
 sub-modules, four of them inside harnesses. The block builder alone is 32,384
 cells and does not shrink with the tags, so ``staging`` stays above the limit
-even at 8 tags and 2 slots (it was 66,825 cells at 16 tags and 52,647 at 16
-tags and 4 slots). We keep it, because it is the only run that contains
+even at 8 tags and 2 slots. We keep it, because it is the only run that contains
 ``sd_staging`` and ``sd_dispatch``, and lay out the builder once more at full
 size.
 
 Together the runs contain every module under ``rtl/``. Two pieces of glue are
 laid out only inside the full block. One is ``sd_top`` itself, which is wiring,
 the idle AND and the reset synchronizer, and the synchronizer is laid out in
-``front``. The other is the top of ``sd_index`` (about 1,000 cells of its
-104,194), which wires the entries to the compare, read, write and posting
+``front``. The other is the top of ``sd_index`` (about 1,000 cells), which wires the entries to the compare, read, write and posting
 logic.
 
 The Gear build differs from the Rabin build only in the loop, the context's
@@ -275,7 +274,8 @@ One SDC serves every run. ``clk`` carries the 1739 ps clock. Every other port
 is timed against a virtual copy of the clock, because the flops on the far
 side of a unit port sit on the same clock tree as the unit's own flops. The
 virtual clock has a source latency of 200 ps, close to the insertion delay
-that CTS builds in a unit (173 to 208 ps at WC in ``sd_loop``). Without it, a
+that CTS builds in a unit (173 to 208 ps at WC in the ``loop_rabin`` run at
+4268c66). Without it, a
 port path loses the whole insertion delay after CTS, and hold repair fills the
 inputs with delay buffers. In the first Gear loop run that repair ran out of
 buffers and stopped. The latency is a source latency because the flow drops
@@ -574,8 +574,8 @@ open before it was stopped for time. These runs say nothing about the logic,
 only that the sub-modules cannot be laid out with their buses as ports. The
 four index harness runs replace them at 40% utilization with 191 to 466 pins
 (see Index harnesses). A layout of the whole index at reduced sizes would
-still need its entry numbers to be separated from the 4-bit AXI ID first, and
-that is open.
+still need its entry numbers to be separated from the 4-bit AXI ID first,
+which has not been done.
 
 Not run
 -------
