@@ -156,6 +156,48 @@ two streams closing equal chunks into one bucket at once is covered by its
 nearest form: ``c_merge`` and the index checker's ``c_equal_retiring``, where
 an equal digest meets an entry in its retire cycle.
 
+Chunk boundary tests
+--------------------
+
+Five top-level tests aim at the boundaries themselves. Their records are
+checked against the model like every other test, and each one also checks
+that the case it was built for happened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``cut_phases``
+     - periodic data and masks that match at one phase only put the first
+       cut of an instance exactly at MIN_SIZE, one byte past a rejected
+       candidate at MIN_SIZE-1, at AVG_SIZE-1 and AVG_SIZE on either side of
+       the strict/loose switch, at MAX_SIZE-1, at MAX_SIZE by a match and at
+       MAX_SIZE by force, also with MIN_SIZE, AVG_SIZE and MAX_SIZE equal and
+       at 65536. Eight streams shift the data by a lead beat of 1 to 8 bytes,
+       so the cut byte sits in every lane, and four more send it with
+       scattered lanes.
+   * - ``flat_data``
+     - zero, 0xFF and short-period data whose hash never matches is cut at
+       exactly MAX_SIZE with reason MAX, and data whose hash always matches
+       at exactly MIN_SIZE. Instances of 0, 1, 7, 8 and 9 bytes, of
+       MIN_SIZE-1, MAX_SIZE-1, MAX_SIZE, MAX_SIZE+1 and of multiples of
+       MAX_SIZE, under sizes of 2048, odd sizes, AVG_SIZE equal to MAX_SIZE
+       and all three at 65536.
+   * - ``size_limits``
+     - random data under one-bit, zero, all-ones and low-bit masks and the
+       smallest and largest sizes. In the Gear build also a zero table, a
+       table of one repeated word (every cut at AVG_SIZE), a table with one
+       nonzero entry, a parity table and a new random table.
+   * - ``byte_interleave``
+     - one byte per beat, in a random lane, with the stream changing on
+       every beat across all sixteen streams, and eight streams carrying the
+       same bytes in lockstep.
+   * - ``record_stall``
+     - ``m_axis_tready`` held low for 2000 to 8000 cycles at a time while a
+       record waits, with sixteen streams of shared data cutting behind it.
+
 Exclusions
 ----------
 
@@ -356,8 +398,8 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 (``SWEEP_TESTS``): ``single_random``,
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
-``index_errors``, ``free_empty`` and the sixteen register, counter,
-interrupt, reset and abort tests. The other top-level tests
+``index_errors``, ``free_empty``, the sixteen register, counter,
+interrupt, reset and abort tests and the five chunk boundary tests. The other top-level tests
 (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are
