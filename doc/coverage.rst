@@ -159,7 +159,7 @@ an equal digest meets an entry in its retire cycle.
 Chunk boundary tests
 --------------------
 
-Five top-level tests aim at the boundaries themselves. Their records are
+Six top-level tests aim at the boundaries themselves. Their records are
 checked against the model like every other test, and each one also checks
 that the case it was built for happened.
 
@@ -197,6 +197,15 @@ that the case it was built for happened.
    * - ``record_stall``
      - ``m_axis_tready`` held low for 2000 to 8000 cycles at a time while a
        record waits, with sixteen streams of shared data cutting behind it.
+   * - ``cut_storm``
+     - zero masks cut all sixteen streams at exactly MIN_SIZE, and two groups
+       of eight streams send the same bytes, taking turns beat by beat, so
+       equal digests from eight streams meet in the index at every cut and
+       merge.
+
+At seed 1 the longest of them, ``cut_phases``, runs 351,000 cycles in 26 s
+of CPU time on the Rabin build (``make top_rabin_cut_phases``), and the others
+take 7 to 18 s.
 
 Exclusions
 ----------
@@ -399,7 +408,7 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
 ``index_errors``, ``free_empty``, the sixteen register, counter,
-interrupt, reset and abort tests and the five chunk boundary tests. The other top-level tests
+interrupt, reset and abort tests and the six chunk boundary tests. The other top-level tests
 (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are
