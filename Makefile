@@ -46,6 +46,9 @@ help:
 # files whole; rtl/lint/verilator.vlt holds the other waivers with reasons.
 LINT_VERILATOR := --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint/verilator.vlt
 LINT_SLANG := -q -Weverything -Wno-unused-parameter --error-limit=0
+# The layout harnesses under syn/pnr read the Rabin sources with every other
+# top module, which slang would report as unused.
+LINT_HARNESSES := sd_pnr_front sd_pnr_index_match sd_pnr_index_rd sd_pnr_index_wr sd_pnr_index_post
 
 lint:
 	@for b in $(BUILDS); do \
@@ -53,6 +56,11 @@ lint:
 	  $(VERILATOR) $(LINT_VERILATOR) -f rtl/sd_$$b.f --top-module sd_top; \
 	  echo "lint: slang $$b"; \
 	  $(SLANG) $(LINT_SLANG) -Werror -f rtl/sd_$$b.f --top sd_top; \
+	done
+	@for top in $(LINT_HARNESSES); do \
+	  echo "lint: layout harness $$top"; \
+	  $(VERILATOR) $(LINT_VERILATOR) -f rtl/sd_rabin.f syn/pnr/*.v --top-module $$top; \
+	  $(SLANG) $(LINT_SLANG) -Wno-unused-def -Werror -f rtl/sd_rabin.f syn/pnr/*.v --top $$top; \
 	done
 
 # elab: Yosys reads each build whole and fails on latches, loops and bad nets
