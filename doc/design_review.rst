@@ -243,7 +243,8 @@ case, and says so where none does yet.
      - assertion a_read_beat_route of the index checker (every beat reaches
        the probe that issued its read, owner tracked from the AR handshake) in
        all index unit tests and top-level tests. ID reuse in the cycle after
-       RLAST occurs on most reads of index_inflight and index_inflight_miss.
+       RLAST occurs on most reads of index_inflight and index_inflight_miss,
+       which count those reads and fail when they are fewer than half.
    * - L4
      - A probe stays in READ for two cycles after its RLAST, while its ID may
        already carry another read. Up to 18 probes are in READ, so a check or

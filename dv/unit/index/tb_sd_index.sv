@@ -296,6 +296,8 @@ module tb_sd_index;
 
   // reads in flight, sampled while digests wait at the port
   int                      reads_open;
+  int                      rlast_id;
+  int                      reads_after_rlast;
   longint unsigned         backlog_cycles;
   longint unsigned         backlog_reads;
   longint unsigned         backlog_probes;
@@ -635,7 +637,9 @@ module tb_sd_index;
           fail("read burst shape");
         take_read(int'(m_axi_arid), longint'(m_axi_araddr));
         reads_open++;
+        if (int'(m_axi_arid) == rlast_id) reads_after_rlast++;
       end
+      rlast_id = m_axi_rvalid && m_axi_rready && m_axi_rlast ? int'(m_axi_rid) : -1;
       if (m_axi_rvalid && m_axi_rready) begin
         read_current.sent++;
         if (m_axi_rlast) begin
@@ -922,6 +926,8 @@ module tb_sd_index;
     evt_index_error = 0;
     evt_chain_error = 0;
     seen_reads = 0;
+    rlast_id = -1;
+    reads_after_rlast = 0;
     seen_chain_reads = 0;
     seen_bucket_writes = 0;
     backlog_cycles = 0;
@@ -1332,7 +1338,10 @@ module tb_sd_index;
     $display(
         "index: %0d backlog cycles, mean probe entries busy %0.2f, mean reads in flight %0.1f (%0.3f), write-back entries busy at most %0d",
         backlog_cycles, busy, mean, mean, wb_peak);
+    $display("index: %0d of %0d reads took their ID in the cycle after its RLAST", reads_after_rlast,
+             seen_reads);
     if (backlog_cycles < 10000) fail("no backlog to measure");
+    if (reads_after_rlast * 2 < seen_reads) fail("fewer than half of the reads reused an ID right after its RLAST");
     if (busy < real'(PROBES) - 0.1) fail($sformatf("mean probe entries busy %0.2f", busy));
     if ($sformatf("%0.1f", mean) != "16.0") fail($sformatf("mean reads in flight %0.3f, target 16", mean));
     if (hit_pct == 0 && wb_peak != WBS) fail("write-back entries never all busy");
