@@ -161,7 +161,10 @@ case, and says so where none does yet.
      - The rewound pointer is rounded up to a whole word. When no closed chunk
        remains unread, the write and release pointers are set to the same word
        boundary.
-     - staging unit bench test abort_rewind (closed chunk unread while the open chunk straddles a ring word)
+     - staging unit bench test abort_rewind (closed chunk unread while the
+       open chunk straddles a ring word). The bench counts the aborts whose
+       unread closed chunk ends in the lower half of a ring word and fails
+       without one.
    * - S3
      - An entry is inserted, its NEW record is lost in a reset, and the same
        data sent again is reported DUPLICATE of a chunk the host never stored.

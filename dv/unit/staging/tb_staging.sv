@@ -298,6 +298,7 @@ module tb_staging;
   int finals_checked;
   int tails_checked;
   int tails_overlapped;
+  int rewinds_straddling;
   int aborts_made;
   int aborts_beat_dropped;
   int aborts_beat_kept;
@@ -521,6 +522,20 @@ module tb_staging;
 
   // outputs of this cycle
   task automatic observe();
+    // Aborts of stream 0 whose last closed chunk is unread and ends in the
+    // lower half of a ring word. A rewind to the end of its half word would
+    // land mid-word there.
+    if (u_dut.tok_mask_q[0] && u_dut.last_end_q[0][3:0] != 4'd0 &&
+        u_dut.last_end_q[0][3:0] <= 4'd8) begin
+      foreach (streams[0].chunks[i]) begin
+        if (!streams[0].chunks[i].dropped &&
+            streams[0].chunks[i].blocks_written < streams[0].chunks[i].nblocks) begin
+          rewinds_straddling++;
+          break;
+        end
+      end
+    end
+
     // kills
     for (int q = 0; q < NQ; q++) begin
       if (dsp_slot_kill[q]) begin
@@ -1302,6 +1317,11 @@ module tb_staging;
       rate = real'(rate_bytes) / real'(rate_to - rate_from);
       $display("hashed %.3f message bytes per cycle from cycle %0d to %0d", rate, rate_from, rate_to);
       if (rate < 7.5) fail("sixteen streams below 7.5 bytes per cycle");
+    end
+    if (test_name == "staging_abort_rewind") begin
+      $display("%0d aborts rewound into a ring word holding the tail of a live chunk",
+               rewinds_straddling);
+      if (rewinds_straddling == 0) fail("no abort rewound into a word holding a live chunk's tail");
     end
     if (abort_target != 0 && aborts_made < abort_target)
       fail($sformatf("only %0d of %0d aborts made", aborts_made, abort_target));
