@@ -178,7 +178,13 @@ case, and says so where none does yet.
      - serious, data loss
      - A write error reports WRITE_ERROR with the assigned locator, which is
        never reused, and the host stores the chunk under it.
-     - top-level test index_errors (the memory performs a write that it answers with SLVERR) and index unit bench test index_errors at every write step
+     - top-level test index_errors (the memory performs a write that it
+       answers with SLVERR). Every DUPLICATE must carry a locator that a NEW
+       or WRITE_ERROR record of its digest gave, and the test fails unless
+       some DUPLICATE finds the entry of a failed insert. When the random
+       errors give none, an instance is sent with every write failing and
+       then sent again. Index unit bench test index_errors at every write
+       step.
    * - S5
      - An abort squashes the queued tail of a finished instance together with
        the open one, and one ABORT record stands for two instances. With no

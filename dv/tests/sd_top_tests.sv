@@ -462,9 +462,38 @@ package sd_top_tests_pkg;
       env.finish();
     endtask
 
+    // Every DUPLICATE must carry a locator that a NEW or WRITE_ERROR record of
+    // the same digest announced. Returns the DUPLICATE records that found an
+    // entry only a WRITE_ERROR announced, left in memory by a failed insert.
+    function int check_announced_locators();
+      int announced[string];
+      int after_write_error = 0;
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        foreach (env.sb.received[s][i]) begin
+          sd_record r = env.sb.received[s][i];
+          string key = {hex256(r.digest), $sformatf(" %016h", r.locator)};
+          if (r.kind != SD_KIND_CHUNK) continue;
+          if (r.result == SD_RESULT_NEW) announced[key] = SD_RESULT_NEW;
+          else if (r.result == SD_RESULT_WRITE_ERROR && !announced.exists(key))
+            announced[key] = SD_RESULT_WRITE_ERROR;
+        end
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        foreach (env.sb.received[s][i]) begin
+          sd_record r = env.sb.received[s][i];
+          string key = {hex256(r.digest), $sformatf(" %016h", r.locator)};
+          if (r.kind != SD_KIND_CHUNK || r.result != SD_RESULT_DUPLICATE) continue;
+          if (!announced.exists(key))
+            fail($sformatf("stream %0d: DUPLICATE with locator %016h, which no record of its digest announced, %s",
+                           s, r.locator, r.describe()));
+          if (announced[key] == SD_RESULT_WRITE_ERROR) after_write_error++;
+        end
+      return after_write_error;
+    endfunction
+
     task index_errors();
       sd_cfg c = new();
       bit [31:0] status;
+      int found;
       small_chunks(c);
       c.randomize_index();
       c.bucket_bits = $urandom_range(6, 4);
@@ -475,9 +504,33 @@ package sd_top_tests_pkg;
       env.mem.write_error_permille = 40;
       env.mem.error_drops_write = $test$plusargs("drop_failed_writes");
       env.source.max_burst = 8;
+      env.sb.keep_log = 1;
       bring_up(c);
       multi_traffic(scaled(320 * 1024), 2);
       env.wait_drained();
+
+      // Until a lookup has found the entry of a failed insert, one more
+      // instance is sent with every write failing and then sent again.
+      for (int attempt = 0; attempt < 8 && !env.mem.error_drops_write &&
+           check_announced_locators() == 0; attempt++) begin
+        byte unsigned data[];
+        int s = $urandom_range(15, 0);
+        int read_errors = env.mem.read_error_permille;
+        int write_errors = env.mem.write_error_permille;
+        fill_random(data, $urandom_range(1500, 100));
+        env.mem.read_error_permille = 0;
+        env.mem.write_error_permille = 1000;
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+        env.wait_drained();
+        env.mem.write_error_permille = 0;
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+        env.wait_drained();
+        env.mem.read_error_permille = read_errors;
+        env.mem.write_error_permille = write_errors;
+      end
+      found = check_announced_locators();
+      note($sformatf("%0d DUPLICATE records found an entry that only a WRITE_ERROR announced", found));
+      if (found == 0 && !env.mem.error_drops_write) fail("no DUPLICATE found the entry of a failed insert");
       env.wait_idle();
 
       // the error bits, then clear them by writing ones
