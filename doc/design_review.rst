@@ -171,7 +171,12 @@ case, and says so where none does yet.
      - serious, data loss
      - The specification states that a reset during traffic invalidates the
        index, which software must clear or rebuild before enabling the block.
-     - specification only
+     - top-level test reset_mid. The record port is held from before an index
+       write until a reset in traffic. The index left in memory must hold
+       every digest whose NEW record was delivered, under that locator, and
+       the test fails unless it also holds an entry whose NEW record was lost.
+       After software clears the index, the data taken before the reset is
+       sent again, and those chunks must be reported NEW.
    * - S4
      - An insert write returns SLVERR although memory was updated. A later
        lookup reports DUPLICATE with a locator that was never announced.

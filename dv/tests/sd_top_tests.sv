@@ -8,6 +8,7 @@ package sd_top_tests_pkg;
 
   `include "sd_params.vh"
   `include "sd_regs.vh"
+  `include "sd_bucket.vh"
 
   class sd_top_tests;
     sd_vif_t vif;
@@ -630,6 +631,45 @@ package sd_top_tests_pkg;
       env.finish();
     endtask
 
+    // The index image after a reset in traffic. It must hold every digest
+    // whose NEW record was delivered, under that record's locator, and it
+    // holds entries whose NEW record the reset lost, so software must clear
+    // or rebuild it. The digests of those entries go to `lost`.
+    function void check_index_after_reset(ref string lost[$]);
+      bit found[string];
+      int entries = 0;
+      lost.delete();
+      for (int home = 0; home < (1 << env.cfg.bucket_bits); home++) begin
+        longint unsigned bucket = env.cfg.index_base + 128 * longint'(home);
+        for (int hop = 0; hop < 256 && bucket != 0; hop++) begin
+          longint unsigned control = env.mem.read64(bucket + SD_BKT_CONTROL_OFFSET);
+          for (int e = 0; e < int'(control[SD_BKT_COUNT_LSB+:SD_BKT_COUNT_W]) && e < 3; e++) begin
+            bit [255:0] digest;
+            longint unsigned locator = env.mem.read64(bucket + SD_BKT_LOCATOR_OFFSET + 8 * e);
+            string key;
+            for (int w = 0; w < 4; w++)
+              digest[64*w+:64] = env.mem.read64(bucket + SD_BKT_DIGEST_BYTES * e + 8 * w);
+            key = hex256(digest);
+            entries++;
+            found[key] = 1;
+            if (env.sb.book.exists(key) && env.sb.book[key].news > 0) begin
+              if (env.sb.book[key].locator != locator)
+                fail($sformatf("digest %s stored with locator %016h, its NEW record gave %016h",
+                               digest_text(digest), locator, env.sb.book[key].locator));
+            end else lost.push_back(key);
+          end
+          bucket = control & 64'h0000_FFFF_FFFF_FF80;
+        end
+      end
+      foreach (env.sb.book[key])
+        if (env.sb.book[key].news > 0 && !found.exists(key))
+          fail($sformatf("digest %s reported NEW before the reset is not in memory",
+                         digest_text(env.sb.book[key].digest)));
+      note($sformatf("index after the reset: %0d entries, %0d of them without a delivered NEW record",
+                     entries, lost.size()));
+      if (lost.size() == 0) fail("the reset left no entry whose NEW record was lost");
+    endfunction
+
     // Reset in mid-traffic, then a beat and a register access in the first
     // cycle after it.
     task reset_mid();
@@ -637,6 +677,10 @@ package sd_top_tests_pkg;
       byte unsigned data[];
       bit [31:0] id;
       int s = $urandom_range(15, 0);
+      sd_instance sent[SD_NUM_STREAMS][$];
+      string lost[$];
+      int ready;
+      longint writes;
       small_chunks(c);
       c.randomize_index();
       busy_memory();
@@ -644,8 +688,32 @@ package sd_top_tests_pkg;
       env.source.max_burst = 8;
       bring_up(c);
       multi_traffic(scaled(400 * 1024), 2);
+      for (int t = 0; t < SD_NUM_STREAMS; t++) sent[t] = env.source.pending[t];
       repeat ($urandom_range(20000, 3000)) @(posedge vif.clk);
+
+      // The record port is held from before an index write until the reset,
+      // so the reset loses the NEW record of at least that insert.
+      ready = env.sink.ready_percent;
+      env.sink.ready_percent = 0;
+      writes = env.mem.write_bursts;
+      for (int k = 0; env.mem.write_bursts == writes; k++) begin
+        if (k == 100000) fail("no index write in 100000 cycles with the record port held");
+        @(posedge vif.clk);
+      end
+      repeat (1000) @(posedge vif.clk);
       note($sformatf("reset after %0d records", env.sink.records_taken));
+      for (int t = 0; t < SD_NUM_STREAMS; t++) begin
+        int started = sent[t].size() - env.source.pending[t].size();
+        if (env.source.pending[t].size() > 0 && env.source.cursor[t] > 0) begin
+          sd_instance taken = new();
+          taken.data = new[env.source.cursor[t]];
+          foreach (taken.data[i]) taken.data[i] = env.source.pending[t][0].data[i];
+          taken.policy = sd_seg_policy::random_policy();
+          sent[t][started] = taken;
+          started++;
+        end
+        while (sent[t].size() > started) void'(sent[t].pop_back());
+      end
 
       // The block leaves reset on the second edge after rst_n rises. The beat
       // and the register read are both presented right after that edge. The
@@ -673,11 +741,23 @@ package sd_top_tests_pkg;
       repeat ($urandom_range(100, 10)) @(posedge vif.clk);
       if (!env.source.presenting || !vif.s_axis_tvalid) fail("the first beat after reset is not at the port");
       if (vif.s_axis_tready) fail("TREADY high before CTRL.ENABLE");
+      env.sink.ready_percent = ready;
+      check_index_after_reset(lost);
 
-      // software clears the index before enabling again
+      // Software clears the index before enabling again. The data taken
+      // before the reset is sent again, and the chunks whose NEW record the
+      // reset lost must now come back NEW.
       c.free_refill = 1;
       c.randomize_index();
       env.configure(c);
+      for (int t = 0; t < SD_NUM_STREAMS; t++) foreach (sent[t][i]) env.source.send(t, sent[t][i]);
+      env.wait_drained();
+      foreach (lost[i])
+        if (!env.sb.book.exists(lost[i]) || env.sb.book[lost[i]].news != 1)
+          fail($sformatf("digest %s, left in memory by the reset, not reported NEW after the index was cleared",
+                         lost[i].substr(0, 15)));
+      note($sformatf("%0d chunks left in memory by the reset were reported NEW in the cleared index",
+                     lost.size()));
       multi_traffic(scaled(160 * 1024), 1);
       env.finish();
     endtask
