@@ -80,7 +80,11 @@ case, and says so where none does yet.
      - serious, data loss
      - An abort drops only the open chunk, so the records of an aborted stream
        are a prefix of its chunks.
-     - top-level test aborts (random aborts, prefix check of the aborted stream)
+     - top-level test aborts (random aborts, prefix check of the aborted
+       stream, and a last abort made while two cut chunks of one stream are
+       still in flight, which must both keep their records); top-level test
+       abort_digest (a chunk already cut keeps its record for every abort
+       position after its cut beat)
    * - R8
      - An equal or same-bucket digest arrives in the cycle an index entry
        retires. The waiter is never answered, gets a reused entry's locator, or
@@ -278,7 +282,11 @@ case, and says so where none does yet.
        in the cycle after its RLAST, that the order in which waiting lookups
        get IDs is free, and that up to 24 digests are in lookup with up to 16
        bucket reads outstanding.
-     - specification only
+     - specification only, because the fault was a gap in its text. The ID
+       rules it added are checked by assertion a_read_id_free of the index
+       checker (an ID goes out again only after its RLAST) and by
+       index_inflight, where most reads take their ID in the cycle after its
+       RLAST.
    * - L6
      - The ID owner table was not reset, although it steers R beats.
      - minor

@@ -14,6 +14,7 @@ package sd_top_tests_pkg;
     sd_vif_t vif;
     sd_env   env;
     int      scale = 100;  // percent of the default data sizes
+    int      aborts_behind_two_chunks;
 
     function new(sd_vif_t vif);
       this.vif = vif;
@@ -766,8 +767,10 @@ package sd_top_tests_pkg;
     // new instances on the stream.
     task abort_once(bit [15:0] mask, bit hold_first = 1, bit refill = 1);
       bit [31:0] drop;
+      int first[SD_NUM_STREAMS];
       for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.source.hold[s] = hold_first;
       env.apb.write_ok(SD_REG_ABORT, mask);
+      for (int s = 0; s < SD_NUM_STREAMS; s++) first[s] = env.sb.received[s].size();
       for (int s = 0; s < SD_NUM_STREAMS; s++)
         if (mask[s]) begin
           env.source.hold[s] = 1;
@@ -777,6 +780,15 @@ package sd_top_tests_pkg;
       env.apb.read_ok(SD_REG_DROP, drop);
       if ((drop[15:0] & mask) != mask) fail($sformatf("DROP %04h after abort of %04h", drop, mask));
       for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.wait_stream_drained(s);
+
+      // chunks already cut and still in flight at the abort
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        if (mask[s] && env.sb.keep_log) begin
+          int kept = 0;
+          for (int i = first[s]; i < env.sb.received[s].size(); i++)
+            if (env.sb.received[s][i].kind == SD_KIND_CHUNK) kept++;
+          if (kept >= 2) aborts_behind_two_chunks++;
+        end
       env.apb.write_ok(SD_REG_RELEASE, mask);
       env.apb.read_ok(SD_REG_DROP, drop);
       if ((drop[15:0] & mask) != 0) fail($sformatf("DROP %04h after release of %04h", drop, mask));
@@ -846,6 +858,7 @@ package sd_top_tests_pkg;
       busy_memory();
       random_backpressure();
       env.source.max_burst = 8;
+      env.sb.keep_log = 1;
       bring_up(c);
       for (int s = 0; s < 8; s++)
         for (int i = 0; i < 2; i++) begin
@@ -875,6 +888,34 @@ package sd_top_tests_pkg;
       note($sformatf("%0d ABORT records, %0d with an offset, %0d squashing two or more instances, %0d beats dropped",
                      env.sb.abort_records, env.sb.nonzero_abort_offsets,
                      env.sb.multi_instance_aborts, env.source.beats_dropped));
+      note($sformatf("%0d random aborts found two or more cut chunks of the stream in flight",
+                     aborts_behind_two_chunks));
+
+      // One stream alone fills its ring, so a short chunk is cut while the one
+      // before it still hashes. The abort comes when the model has two cut
+      // chunks of the stream whose records have not left, well behind the
+      // bytes taken, and both must keep their records.
+      env.wait_drained();
+      begin
+        byte unsigned data[];
+        int s = $urandom % 8;
+        int in_flight = 0;
+        int earlier = aborts_behind_two_chunks;
+        fill_random(data, 65536);
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+        while (in_flight < 2 && env.source.stream_busy(s)) begin
+          @(posedge vif.clk);
+          in_flight = 0;
+          foreach (env.sb.expected[s][i])
+            if (env.sb.expected[s][i].kind == SD_KIND_CHUNK &&
+                env.sb.expected[s][i].offset + env.sb.expected[s][i].length + 1024 <= env.sb.residue[s])
+              in_flight++;
+        end
+        if (in_flight < 2) fail($sformatf("stream %0d never had two cut chunks in flight", s));
+        abort_once(16'(1) << s, 1, 0);
+        if (aborts_behind_two_chunks == earlier)
+          fail($sformatf("abort of stream %0d with two cut chunks in flight kept fewer than two", s));
+      end
       env.finish();
     endtask
   endclass
