@@ -83,8 +83,9 @@ case, and says so where none does yet.
      - top-level test aborts (random aborts, prefix check of the aborted
        stream, and a last abort made while two cut chunks of one stream are
        still in flight, which must both keep their records); top-level test
-       abort_digest (a chunk already cut keeps its record for every abort
-       position after its cut beat)
+       abort_digest (the abort is swept across the cut of a chunk, which must
+       keep its record from some position on and for every later one, and
+       always when the abort meets its bucket read)
    * - R8
      - An equal or same-bucket digest arrives in the cycle an index entry
        retires. The waiter is never answered, gets a reused entry's locator, or

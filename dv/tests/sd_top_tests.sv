@@ -671,6 +671,21 @@ package sd_top_tests_pkg;
       if (lost.size() == 0) fail("the reset left no entry whose NEW record was lost");
     endfunction
 
+    // Configuring loads a fresh Gear table, so data sent again is cut as
+    // before only once the old table is back.
+    task restore_gear_table(longint unsigned words[SD_GEAR_ENTRIES]);
+      env.apb.write_ok(SD_REG_CTRL, 0);
+      env.wait_idle();
+      env.apb.write_ok(SD_REG_GEAR_INDEX, 0);
+      for (int i = 0; i < SD_GEAR_ENTRIES; i++) begin
+        env.apb.write_ok(SD_REG_GEAR_DATA_LO, words[i][31:0]);
+        env.apb.write_ok(SD_REG_GEAR_DATA_HI, words[i][63:32]);
+        sd_model_gear_write(i, words[i]);
+        env.gear_table[i] = words[i];
+      end
+      env.apb.write_ok(SD_REG_CTRL, 32'h1);
+    endtask
+
     // Reset in mid-traffic, then a beat and a register access in the first
     // cycle after it.
     task reset_mid();
@@ -682,6 +697,7 @@ package sd_top_tests_pkg;
       string lost[$];
       int ready;
       longint writes;
+      longint unsigned gear_before[SD_GEAR_ENTRIES];
       small_chunks(c);
       c.randomize_index();
       busy_memory();
@@ -750,7 +766,12 @@ package sd_top_tests_pkg;
       // reset lost must now come back NEW.
       c.free_refill = 1;
       c.randomize_index();
+      gear_before = env.gear_table;
       env.configure(c);
+      if (env.gear_build) begin
+        env.wait_drained();
+        restore_gear_table(gear_before);
+      end
       for (int t = 0; t < SD_NUM_STREAMS; t++) foreach (sent[t][i]) env.source.send(t, sent[t][i]);
       env.wait_drained();
       foreach (lost[i])
