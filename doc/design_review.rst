@@ -80,7 +80,12 @@ case, and says so where none does yet.
      - serious, data loss
      - An abort drops only the open chunk, so the records of an aborted stream
        are a prefix of its chunks.
-     - top-level test aborts (random aborts, prefix check of the aborted stream)
+     - top-level test aborts (random aborts, prefix check of the aborted
+       stream, and a last abort made while two cut chunks of one stream are
+       still in flight, which must both keep their records); top-level test
+       abort_digest (the abort is swept across the cut of a chunk, which must
+       keep its record from some position on and for every later one, and
+       always when the abort meets its bucket read)
    * - R8
      - An equal or same-bucket digest arrives in the cycle an index entry
        retires. The waiter is never answered, gets a reused entry's locator, or
@@ -161,21 +166,35 @@ case, and says so where none does yet.
      - The rewound pointer is rounded up to a whole word. When no closed chunk
        remains unread, the write and release pointers are set to the same word
        boundary.
-     - staging unit bench test abort_rewind (closed chunk unread while the open chunk straddles a ring word)
+     - staging unit bench test abort_rewind (closed chunk unread while the
+       open chunk straddles a ring word). The bench counts the aborts whose
+       unread closed chunk ends in the lower half of a ring word and fails
+       without one.
    * - S3
      - An entry is inserted, its NEW record is lost in a reset, and the same
        data sent again is reported DUPLICATE of a chunk the host never stored.
      - serious, data loss
      - The specification states that a reset during traffic invalidates the
        index, which software must clear or rebuild before enabling the block.
-     - specification only
+     - top-level test reset_mid. The record port is held from before an index
+       write until a reset in traffic. The index left in memory must hold
+       every digest whose NEW record was delivered, under that locator, and
+       the test fails unless it also holds an entry whose NEW record was lost.
+       After software clears the index, the data taken before the reset is
+       sent again, and those chunks must be reported NEW.
    * - S4
      - An insert write returns SLVERR although memory was updated. A later
        lookup reports DUPLICATE with a locator that was never announced.
      - serious, data loss
      - A write error reports WRITE_ERROR with the assigned locator, which is
        never reused, and the host stores the chunk under it.
-     - top-level test index_errors (the memory performs a write that it answers with SLVERR) and index unit bench test index_errors at every write step
+     - top-level test index_errors (the memory performs a write that it
+       answers with SLVERR). Every DUPLICATE must carry a locator that a NEW
+       or WRITE_ERROR record of its digest gave, and the test fails unless
+       some DUPLICATE finds the entry of a failed insert. When the random
+       errors give none, an instance is sent with every write failing and
+       then sent again. Index unit bench test index_errors at every write
+       step.
    * - S5
      - An abort squashes the queued tail of a finished instance together with
        the open one, and one ABORT record stands for two instances. With no
@@ -243,7 +262,8 @@ case, and says so where none does yet.
      - assertion a_read_beat_route of the index checker (every beat reaches
        the probe that issued its read, owner tracked from the AR handshake) in
        all index unit tests and top-level tests. ID reuse in the cycle after
-       RLAST occurs on most reads of index_inflight and index_inflight_miss.
+       RLAST occurs on most reads of index_inflight and index_inflight_miss,
+       which count those reads and fail when they are fewer than half.
    * - L4
      - A probe stays in READ for two cycles after its RLAST, while its ID may
        already carry another read. Up to 18 probes are in READ, so a check or
@@ -263,7 +283,11 @@ case, and says so where none does yet.
        in the cycle after its RLAST, that the order in which waiting lookups
        get IDs is free, and that up to 24 digests are in lookup with up to 16
        bucket reads outstanding.
-     - specification only
+     - specification only, because the fault was a gap in its text. The ID
+       rules it added are checked by assertion a_read_id_free of the index
+       checker (an ID goes out again only after its RLAST) and by
+       index_inflight, where most reads take their ID in the cycle after its
+       RLAST.
    * - L6
      - The ID owner table was not reset, although it steers R beats.
      - minor

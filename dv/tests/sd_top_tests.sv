@@ -8,11 +8,13 @@ package sd_top_tests_pkg;
 
   `include "sd_params.vh"
   `include "sd_regs.vh"
+  `include "sd_bucket.vh"
 
   class sd_top_tests;
     sd_vif_t vif;
     sd_env   env;
     int      scale = 100;  // percent of the default data sizes
+    int      aborts_behind_two_chunks;
 
     function new(sd_vif_t vif);
       this.vif = vif;
@@ -462,9 +464,38 @@ package sd_top_tests_pkg;
       env.finish();
     endtask
 
+    // Every DUPLICATE must carry a locator that a NEW or WRITE_ERROR record of
+    // the same digest announced. Returns the DUPLICATE records that found an
+    // entry only a WRITE_ERROR announced, left in memory by a failed insert.
+    function int check_announced_locators();
+      int announced[string];
+      int after_write_error = 0;
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        foreach (env.sb.received[s][i]) begin
+          sd_record r = env.sb.received[s][i];
+          string key = {hex256(r.digest), $sformatf(" %016h", r.locator)};
+          if (r.kind != SD_KIND_CHUNK) continue;
+          if (r.result == SD_RESULT_NEW) announced[key] = SD_RESULT_NEW;
+          else if (r.result == SD_RESULT_WRITE_ERROR && !announced.exists(key))
+            announced[key] = SD_RESULT_WRITE_ERROR;
+        end
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        foreach (env.sb.received[s][i]) begin
+          sd_record r = env.sb.received[s][i];
+          string key = {hex256(r.digest), $sformatf(" %016h", r.locator)};
+          if (r.kind != SD_KIND_CHUNK || r.result != SD_RESULT_DUPLICATE) continue;
+          if (!announced.exists(key))
+            fail($sformatf("stream %0d: DUPLICATE with locator %016h, which no record of its digest announced, %s",
+                           s, r.locator, r.describe()));
+          if (announced[key] == SD_RESULT_WRITE_ERROR) after_write_error++;
+        end
+      return after_write_error;
+    endfunction
+
     task index_errors();
       sd_cfg c = new();
       bit [31:0] status;
+      int found;
       small_chunks(c);
       c.randomize_index();
       c.bucket_bits = $urandom_range(6, 4);
@@ -475,9 +506,33 @@ package sd_top_tests_pkg;
       env.mem.write_error_permille = 40;
       env.mem.error_drops_write = $test$plusargs("drop_failed_writes");
       env.source.max_burst = 8;
+      env.sb.keep_log = 1;
       bring_up(c);
       multi_traffic(scaled(320 * 1024), 2);
       env.wait_drained();
+
+      // Until a lookup has found the entry of a failed insert, one more
+      // instance is sent with every write failing and then sent again.
+      for (int attempt = 0; attempt < 8 && !env.mem.error_drops_write &&
+           check_announced_locators() == 0; attempt++) begin
+        byte unsigned data[];
+        int s = $urandom_range(15, 0);
+        int read_errors = env.mem.read_error_permille;
+        int write_errors = env.mem.write_error_permille;
+        fill_random(data, $urandom_range(1500, 100));
+        env.mem.read_error_permille = 0;
+        env.mem.write_error_permille = 1000;
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+        env.wait_drained();
+        env.mem.write_error_permille = 0;
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+        env.wait_drained();
+        env.mem.read_error_permille = read_errors;
+        env.mem.write_error_permille = write_errors;
+      end
+      found = check_announced_locators();
+      note($sformatf("%0d DUPLICATE records found an entry that only a WRITE_ERROR announced", found));
+      if (found == 0 && !env.mem.error_drops_write) fail("no DUPLICATE found the entry of a failed insert");
       env.wait_idle();
 
       // the error bits, then clear them by writing ones
@@ -577,6 +632,60 @@ package sd_top_tests_pkg;
       env.finish();
     endtask
 
+    // The index image after a reset in traffic. It must hold every digest
+    // whose NEW record was delivered, under that record's locator, and it
+    // holds entries whose NEW record the reset lost, so software must clear
+    // or rebuild it. The digests of those entries go to `lost`.
+    function void check_index_after_reset(ref string lost[$]);
+      bit found[string];
+      int entries = 0;
+      lost.delete();
+      for (int home = 0; home < (1 << env.cfg.bucket_bits); home++) begin
+        longint unsigned bucket = env.cfg.index_base + 128 * longint'(home);
+        for (int hop = 0; hop < 256 && bucket != 0; hop++) begin
+          longint unsigned control = env.mem.read64(bucket + SD_BKT_CONTROL_OFFSET);
+          for (int e = 0; e < int'(control[SD_BKT_COUNT_LSB+:SD_BKT_COUNT_W]) && e < 3; e++) begin
+            bit [255:0] digest;
+            longint unsigned locator = env.mem.read64(bucket + SD_BKT_LOCATOR_OFFSET + 8 * e);
+            string key;
+            for (int w = 0; w < 4; w++)
+              digest[64*w+:64] = env.mem.read64(bucket + SD_BKT_DIGEST_BYTES * e + 8 * w);
+            key = hex256(digest);
+            entries++;
+            found[key] = 1;
+            if (env.sb.book.exists(key) && env.sb.book[key].news > 0) begin
+              if (env.sb.book[key].locator != locator)
+                fail($sformatf("digest %s stored with locator %016h, its NEW record gave %016h",
+                               digest_text(digest), locator, env.sb.book[key].locator));
+            end else lost.push_back(key);
+          end
+          bucket = control & 64'h0000_FFFF_FFFF_FF80;
+        end
+      end
+      foreach (env.sb.book[key])
+        if (env.sb.book[key].news > 0 && !found.exists(key))
+          fail($sformatf("digest %s reported NEW before the reset is not in memory",
+                         digest_text(env.sb.book[key].digest)));
+      note($sformatf("index after the reset: %0d entries, %0d of them without a delivered NEW record",
+                     entries, lost.size()));
+      if (lost.size() == 0) fail("the reset left no entry whose NEW record was lost");
+    endfunction
+
+    // Configuring loads a fresh Gear table, so data sent again is cut as
+    // before only once the old table is back.
+    task restore_gear_table(longint unsigned words[SD_GEAR_ENTRIES]);
+      env.apb.write_ok(SD_REG_CTRL, 0);
+      env.wait_idle();
+      env.apb.write_ok(SD_REG_GEAR_INDEX, 0);
+      for (int i = 0; i < SD_GEAR_ENTRIES; i++) begin
+        env.apb.write_ok(SD_REG_GEAR_DATA_LO, words[i][31:0]);
+        env.apb.write_ok(SD_REG_GEAR_DATA_HI, words[i][63:32]);
+        sd_model_gear_write(i, words[i]);
+        env.gear_table[i] = words[i];
+      end
+      env.apb.write_ok(SD_REG_CTRL, 32'h1);
+    endtask
+
     // Reset in mid-traffic, then a beat and a register access in the first
     // cycle after it.
     task reset_mid();
@@ -584,6 +693,11 @@ package sd_top_tests_pkg;
       byte unsigned data[];
       bit [31:0] id;
       int s = $urandom_range(15, 0);
+      sd_instance sent[SD_NUM_STREAMS][$];
+      string lost[$];
+      int ready;
+      longint writes;
+      longint unsigned gear_before[SD_GEAR_ENTRIES];
       small_chunks(c);
       c.randomize_index();
       busy_memory();
@@ -591,8 +705,32 @@ package sd_top_tests_pkg;
       env.source.max_burst = 8;
       bring_up(c);
       multi_traffic(scaled(400 * 1024), 2);
+      for (int t = 0; t < SD_NUM_STREAMS; t++) sent[t] = env.source.pending[t];
       repeat ($urandom_range(20000, 3000)) @(posedge vif.clk);
+
+      // The record port is held from before an index write until the reset,
+      // so the reset loses the NEW record of at least that insert.
+      ready = env.sink.ready_percent;
+      env.sink.ready_percent = 0;
+      writes = env.mem.write_bursts;
+      for (int k = 0; env.mem.write_bursts == writes; k++) begin
+        if (k == 100000) fail("no index write in 100000 cycles with the record port held");
+        @(posedge vif.clk);
+      end
+      repeat (1000) @(posedge vif.clk);
       note($sformatf("reset after %0d records", env.sink.records_taken));
+      for (int t = 0; t < SD_NUM_STREAMS; t++) begin
+        int started = sent[t].size() - env.source.pending[t].size();
+        if (env.source.pending[t].size() > 0 && env.source.cursor[t] > 0) begin
+          sd_instance taken = new();
+          taken.data = new[env.source.cursor[t]];
+          foreach (taken.data[i]) taken.data[i] = env.source.pending[t][0].data[i];
+          taken.policy = sd_seg_policy::random_policy();
+          sent[t][started] = taken;
+          started++;
+        end
+        while (sent[t].size() > started) void'(sent[t].pop_back());
+      end
 
       // The block leaves reset on the second edge after rst_n rises. The beat
       // and the register read are both presented right after that edge. The
@@ -620,11 +758,28 @@ package sd_top_tests_pkg;
       repeat ($urandom_range(100, 10)) @(posedge vif.clk);
       if (!env.source.presenting || !vif.s_axis_tvalid) fail("the first beat after reset is not at the port");
       if (vif.s_axis_tready) fail("TREADY high before CTRL.ENABLE");
+      env.sink.ready_percent = ready;
+      check_index_after_reset(lost);
 
-      // software clears the index before enabling again
+      // Software clears the index before enabling again. The data taken
+      // before the reset is sent again, and the chunks whose NEW record the
+      // reset lost must now come back NEW.
       c.free_refill = 1;
       c.randomize_index();
+      gear_before = env.gear_table;
       env.configure(c);
+      if (env.gear_build) begin
+        env.wait_drained();
+        restore_gear_table(gear_before);
+      end
+      for (int t = 0; t < SD_NUM_STREAMS; t++) foreach (sent[t][i]) env.source.send(t, sent[t][i]);
+      env.wait_drained();
+      foreach (lost[i])
+        if (!env.sb.book.exists(lost[i]) || env.sb.book[lost[i]].news != 1)
+          fail($sformatf("digest %s, left in memory by the reset, not reported NEW after the index was cleared",
+                         lost[i].substr(0, 15)));
+      note($sformatf("%0d chunks left in memory by the reset were reported NEW in the cleared index",
+                     lost.size()));
       multi_traffic(scaled(160 * 1024), 1);
       env.finish();
     endtask
@@ -633,8 +788,10 @@ package sd_top_tests_pkg;
     // new instances on the stream.
     task abort_once(bit [15:0] mask, bit hold_first = 1, bit refill = 1);
       bit [31:0] drop;
+      int first[SD_NUM_STREAMS];
       for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.source.hold[s] = hold_first;
       env.apb.write_ok(SD_REG_ABORT, mask);
+      for (int s = 0; s < SD_NUM_STREAMS; s++) first[s] = env.sb.received[s].size();
       for (int s = 0; s < SD_NUM_STREAMS; s++)
         if (mask[s]) begin
           env.source.hold[s] = 1;
@@ -644,6 +801,15 @@ package sd_top_tests_pkg;
       env.apb.read_ok(SD_REG_DROP, drop);
       if ((drop[15:0] & mask) != mask) fail($sformatf("DROP %04h after abort of %04h", drop, mask));
       for (int s = 0; s < SD_NUM_STREAMS; s++) if (mask[s]) env.wait_stream_drained(s);
+
+      // chunks already cut and still in flight at the abort
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        if (mask[s] && env.sb.keep_log) begin
+          int kept = 0;
+          for (int i = first[s]; i < env.sb.received[s].size(); i++)
+            if (env.sb.received[s][i].kind == SD_KIND_CHUNK) kept++;
+          if (kept >= 2) aborts_behind_two_chunks++;
+        end
       env.apb.write_ok(SD_REG_RELEASE, mask);
       env.apb.read_ok(SD_REG_DROP, drop);
       if ((drop[15:0] & mask) != 0) fail($sformatf("DROP %04h after release of %04h", drop, mask));
@@ -713,6 +879,7 @@ package sd_top_tests_pkg;
       busy_memory();
       random_backpressure();
       env.source.max_burst = 8;
+      env.sb.keep_log = 1;
       bring_up(c);
       for (int s = 0; s < 8; s++)
         for (int i = 0; i < 2; i++) begin
@@ -742,6 +909,34 @@ package sd_top_tests_pkg;
       note($sformatf("%0d ABORT records, %0d with an offset, %0d squashing two or more instances, %0d beats dropped",
                      env.sb.abort_records, env.sb.nonzero_abort_offsets,
                      env.sb.multi_instance_aborts, env.source.beats_dropped));
+      note($sformatf("%0d random aborts found two or more cut chunks of the stream in flight",
+                     aborts_behind_two_chunks));
+
+      // One stream alone fills its ring, so a short chunk is cut while the one
+      // before it still hashes. The abort comes when the model has two cut
+      // chunks of the stream whose records have not left, well behind the
+      // bytes taken, and both must keep their records.
+      env.wait_drained();
+      begin
+        byte unsigned data[];
+        int s = $urandom % 8;
+        int in_flight = 0;
+        int earlier = aborts_behind_two_chunks;
+        fill_random(data, 65536);
+        env.source.send(s, make_instance(data, sd_seg_policy::full()));
+        while (in_flight < 2 && env.source.stream_busy(s)) begin
+          @(posedge vif.clk);
+          in_flight = 0;
+          foreach (env.sb.expected[s][i])
+            if (env.sb.expected[s][i].kind == SD_KIND_CHUNK &&
+                env.sb.expected[s][i].offset + env.sb.expected[s][i].length + 1024 <= env.sb.residue[s])
+              in_flight++;
+        end
+        if (in_flight < 2) fail($sformatf("stream %0d never had two cut chunks in flight", s));
+        abort_once(16'(1) << s, 1, 0);
+        if (aborts_behind_two_chunks == earlier)
+          fail($sformatf("abort of stream %0d with two cut chunks in flight kept fewer than two", s));
+      end
       env.finish();
     endtask
   endclass
