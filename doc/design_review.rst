@@ -1,13 +1,11 @@
 Design review
 =============
 
-The plan of the block was reviewed before design began by engineers who had no
-part in it, working concrete cases through it. A second review of the plan
-followed later. The change of the index engine from one read ID per probe
-entry to 24 probe entries sharing a pool of 16 read IDs was reviewed in the
-same way, from the specification and the change alone (rows L1 to L7). Each
-finding below was shown with a failing case, and the design carries the fix or
-the reason for none. The last column names the test or run that covers the
+Each row below is a failing case worked through the plan of the block before
+design began (rows R1 to R13 and S1 to S7), or through the change of the index
+engine from one read ID per probe entry to 24 probe entries sharing a pool of
+16 read IDs (rows L1 to L7). The design carries the fix or the reason for
+none. The last column names the test or run that covers the
 case, and says so where none does yet.
 
 .. list-table::
@@ -125,23 +123,24 @@ case, and says so where none does yet.
    * - R12
      - Gear stage: table access, a 64-bit add, the masked zero test and the cut
        select leave about 140 ps for the RAM.
-     - serious if synthesis confirms
+     - serious, missed clock
      - The table address is issued two stages ahead and the word is registered
        before the add.
-     - make synth of the Gear build: the path through the Gear add into the
-       stage 1 hash register was the worst at the earlier sources, with
+     - make synth of the Gear build. At commit 4268c66 the path through the
+       Gear add into the stage 1 hash register was the worst of the build, with
        +113.1 ps of slack at the slow corner, and at the release sources the
-       whole build has +183.7 ps; make pnr run loop_gear: +234.3 ps setup at WC after layout (the
-       run misses BC hold by 1.6 ps at a Gear table macro pin, a matter of the
-       clock tree and hold repair that the layout document describes)
+       whole build meets timing (Synthesis, section Results). make pnr run
+       loop_gear has +234.3 ps of setup slack at WC after layout. The run
+       misses BC hold by 1.6 ps at a Gear table macro pin, which is a matter
+       of the clock tree and hold repair (Layout, section Results).
    * - R13
      - Random data mostly misses. Entries held through their write response
        keep only 8 to 12 reads outstanding.
      - serious, missed target
      - Probe entries hand misses to write-back entries, which keep the bucket
-       locked and take part in merges. The plan's 8 write-back entries kept
-       only about 8.7 reads in flight with all digests missing, so the block
-       has 16, and its 24 probe entries share 16 read IDs (rows L1 to L7).
+       locked and take part in merges. With the plan's 8 write-back entries
+       the reads in flight fell well below 16 with all digests missing, so the
+       block has 16, and its 24 probe entries share 16 read IDs (rows L1 to L7).
      - index unit bench tests index_inflight and index_inflight_miss (reads in
        flight at 300 cycles with chains, and with all misses); top-level test
        inflight
@@ -154,7 +153,7 @@ case, and says so where none does yet.
      - Open. The polynomial, Gear table, start state, match test and size rules
        must be confirmed against the deployed chunker, and its cut lists for
        sample data added as fixtures.
-     - none yet, see the known issues. ``make cutcheck`` compares the
+     - none yet (README, Known issues). ``make cutcheck`` compares the
        reference model's cuts with a cut list of the deployed chunker once
        one is available
    * - S2
@@ -235,8 +234,8 @@ case, and says so where none does yet.
      - The figure counts a read from the cycle its ARVALID rises through the
        cycle of its RLAST, over the cycles in which a digest waits for its
        read, at the port or in a ready probe that is not issued, so fill and
-       drain are left out. The microarchitecture document states it with the
-       budget.
+       drain are left out. Stord-CDC microarchitecture states it with the
+       budget (section Budgets).
      - index unit bench tests index_inflight and index_inflight_miss, top-level
        test inflight on both builds, all counting that way
    * - L2
@@ -247,7 +246,8 @@ case, and says so where none does yet.
      - moderate, the figure holds only while write-back keeps up
      - No change. The requirement's case is bucket chains with inserts, where
        write-back time per lookup is about the read time. The bound and the
-       condition are stated with the budget in the microarchitecture document.
+       condition are stated with the budget in Stord-CDC microarchitecture,
+       section Budgets.
      - index unit bench test index_inflight_miss (all misses, one spill in
        about nine lookups, writes as slow as reads, 16.000)
    * - L3
@@ -258,7 +258,8 @@ case, and says so where none does yet.
      - serious, hang and wrong result if built so
      - The owner is read with the port RID in the handshake cycle and
        registered with the beat, so the new owner written at the clock edge is
-       not seen. The microarchitecture document states it and the input path.
+       not seen. Stord-CDC microarchitecture states it and the input path
+       (section Index engine).
      - assertion a_read_beat_route of the index checker (every beat reaches
        the probe that issued its read, owner tracked from the AR handshake) in
        all index unit tests and top-level tests. ID reuse in the cycle after
@@ -269,7 +270,7 @@ case, and says so where none does yet.
        already carry another read. Up to 18 probes are in READ, so a check or
        counter built on "READ holds an ID" fails.
      - minor
-     - The microarchitecture document says that READ holds its ID only until
+     - Stord-CDC microarchitecture says that READ holds its ID only until
        RLAST and gives the bound of 18. The checker tracks IDs from the port
        and not from probe states.
      - assertions a_read_owner_once and a_read_owner_live of the index checker
