@@ -71,9 +71,10 @@ module sd_tb_port_checks (
                    $stable(tb.m_axi_wlast))
   else fail("W withdrawn or changed before WREADY");
 
-  // the bench's own input stream
+  // The bench's own input stream. A reset pulse between two edges is not
+  // seen low at any edge, so the check is held off until the release.
   a_input_hold :
-  assert property (@(posedge tb.clk) disable iff (!tb.rst_n)
+  assert property (@(posedge tb.clk) disable iff (in_reset)
                    tb.s_axis_tvalid && !tb.s_axis_tready |=>
                    tb.s_axis_tvalid && $stable(tb.s_axis_tdata) && $stable(tb.s_axis_tkeep) &&
                    $stable(tb.s_axis_tid) && $stable(tb.s_axis_tlast))
