@@ -340,6 +340,43 @@ for, and the performance tests keep their measurement windows:
      - 224 KiB
      - 184 KiB, still queued when the window closes
 
+Control edge tests
+------------------
+
+Four top-level tests drive reset, the registers, the interrupts and ABORT and
+RELEASE to the edges of their rules. They run in CI on both builds like every
+top-level test, and the seed sweep runs them too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``reset_storm``
+     - seven resets in heavy traffic, placed in a read burst or a write burst
+       with both directions open, in a record held by back-pressure, in an APB
+       setup or access phase, or with an input beat stalled. Each is a pulse
+       between two clock edges, exactly one clock or longer. A beat and a
+       register read come in the first cycle after it, then the index is
+       cleared and traffic is checked end to end before the next reset.
+   * - ``apb_edges``
+     - every access with each PPROT value, the fifteen partial strobes on
+       every writable register, and transfers with no idle cycle between
+       them: a read right behind each write, ENABLE and configuration writes,
+       33 pushes into the free list, DROP around ABORT and RELEASE, six ABORT
+       writes to one stream, and STATUS.IDLE against configuration writes as
+       the block drains.
+   * - ``abort_every``
+     - ABORT and RELEASE of all sixteen streams while TLAST beats are taken
+       in their access phases and the cycle after, ABORT of every stream with
+       the record port stalled for tens of thousands of cycles, and ABORT of
+       sixteen idle streams.
+   * - ``irq_races``
+     - IRQ_STATUS clears and IRQ_ENABLE writes placed cycle by cycle around
+       the cycle in which a spill finds the free list empty, including a clear
+       of another bit in that cycle, with ``irq`` dated against each event.
+
 Seed sweep
 ----------
 
@@ -356,7 +393,7 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 (``SWEEP_TESTS``): ``single_random``,
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
-``index_errors``, ``free_empty`` and the sixteen register, counter,
+``index_errors``, ``free_empty`` and the twenty register, counter,
 interrupt, reset and abort tests. The other top-level tests
 (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
