@@ -596,6 +596,7 @@ package sd_control_tests_pkg;
       int lengths[$];
       int rounds = 7;
       int pulses = 0;
+      int full_at_reset = 0;
 
       top.small_chunks(c);
       c.randomize_index();
@@ -615,6 +616,7 @@ package sd_control_tests_pkg;
         sd_cut_e cut = sd_cut_e'(cuts[round]);
         int length = lengths[round] == 2 ? $urandom_range(30, 2) : lengths[round];
         int s = $urandom_range(15, 0);
+        int a = other_stream(s);
         bit apb_cut = cut == CUT_APB_SETUP || cut == CUT_APB_ACCESS;
         longint start;
         longint quiet_before;
@@ -632,6 +634,15 @@ package sd_control_tests_pkg;
         // accesses chosen here.
         c.free_refill = 0;
         while (env.free_lock || env.apb.busy) @(posedge vif.clk);
+
+        // Before a record cut, stream a gets four ABORT records behind the
+        // stalled port, so ABORT_FULL is likely set when the reset comes.
+        if (cut == CUT_RECORD) begin
+          env.sink.ready_percent = 0;
+          for (int k = 0; k < SD_ABORT_DEPTH; k++) env.apb.write_ok(SD_REG_ABORT, 32'(16'(1) << a));
+          env.apb.read_ok(SD_REG_ABORT_FULL, value);
+          env.sink.ready_percent = 20;
+        end
         apb_stop = 0;
         if (apb_cut)
           fork
@@ -645,6 +656,7 @@ package sd_control_tests_pkg;
           if (vif.cycle - start > 200000) fail($sformatf("round %0d: cut %s never reached, %s", round, cut.name(), state));
         end
         apb_stop = 1;
+        if (sd_model_abort_full(vif.cycle) != 0) full_at_reset++;
         quiet_before = watch.quiet_cycles;
         note($sformatf("round %0d: reset of %0d cycles at cycle %0d, %s after %0d records: %s", round, length,
                        vif.cycle, cut.name(), env.sink.records_taken, state));
@@ -683,6 +695,22 @@ package sd_control_tests_pkg;
         if (round % 2 == 0) c.randomize_index();
         else c.locator_next = random64() >> 2;
         env.configure(c);
+
+        // ABORT records outstanding start again from zero: with the record
+        // port stalled, four ABORT writes to stream a are accepted and the
+        // fifth is refused.
+        env.sink.ready_percent = 0;
+        for (int k = 0; k <= SD_ABORT_DEPTH; k++) begin
+          env.apb.write(SD_REG_ABORT, 32'(16'(1) << a), slverr);
+          if (slverr != (k == SD_ABORT_DEPTH))
+            fail($sformatf("ABORT write %0d to stream %0d after reset %s", k, a, slverr ? "refused" : "accepted"));
+        end
+        env.apb.read_ok(SD_REG_ABORT_FULL, value);
+        if (value != 32'(16'(1) << a)) fail($sformatf("ABORT_FULL reads %08h after four ABORT writes to stream %0d", value, a));
+        env.sink.ready_percent = 100;
+        cycles(2);
+        env.wait_stream_drained(a);
+        env.apb.write_ok(SD_REG_RELEASE, 32'(16'(1) << a));
         for (int k = 0; k < 6; k++) begin
           top.fill_with_repeats(data, $urandom_range(top.scaled(24 * 1024), 1));
           env.source.send($urandom_range(15, 0), top.make_instance(data, sd_seg_policy::random_policy()));
@@ -691,6 +719,7 @@ package sd_control_tests_pkg;
         round_checks();
       end
       if (pulses == 0) fail("no reset pulse between two edges");
+      note($sformatf("%0d resets came with ABORT_FULL set", full_at_reset));
       env.finish();
     endtask
 
