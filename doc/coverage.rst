@@ -358,8 +358,10 @@ top-level test, and the seed sweep runs them too.
        with both directions open, in a record held by back-pressure, in an APB
        setup or access phase, or with an input beat stalled. Each is a pulse
        between two clock edges, exactly one clock or longer. A beat and a
-       register read come in the first cycle after it, then the index is
-       cleared and traffic is checked end to end before the next reset.
+       register read come in the first cycle after it. Then the index is
+       cleared, four ABORT writes to one stream behind a stalled record port
+       show that the ABORT records outstanding restart from zero, and traffic
+       is checked end to end before the next reset.
    * - ``apb_edges``
      - every access with each PPROT value, the fifteen partial strobes on
        every writable register, and transfers with no idle cycle between
