@@ -636,7 +636,7 @@ package sd_control_tests_pkg;
         while (env.free_lock || env.apb.busy) @(posedge vif.clk);
 
         // Before a record cut, stream a gets four ABORT records behind the
-        // stalled port, so ABORT_FULL is likely set when the reset comes.
+        // stalled port, so ABORT_FULL is set when the reset comes.
         if (cut == CUT_RECORD) begin
           env.sink.ready_percent = 0;
           for (int k = 0; k < SD_ABORT_DEPTH; k++) env.apb.write_ok(SD_REG_ABORT, 32'(16'(1) << a));
@@ -720,6 +720,7 @@ package sd_control_tests_pkg;
       end
       if (pulses == 0) fail("no reset pulse between two edges");
       note($sformatf("%0d resets came with ABORT_FULL set", full_at_reset));
+      if (full_at_reset == 0) fail("no reset came with ABORT_FULL set");
       env.finish();
     endtask
 
