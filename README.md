@@ -5,8 +5,8 @@ end. It cuts each stream into 2 to 64 KiB chunks with a Rabin or Gear rolling
 hash at 8 bytes per cycle, hashes every chunk with SHA-256 in eight interleaved
 engines, resolves each digest against a dedup index in memory with 24 lookups
 and up to 16 bucket reads in flight, and emits one record per chunk in cut
-order. The RTL is
-Verilog-2005 and runs on one clock, with a target of 575 MHz on ASAP7.
+order. The RTL is Verilog-2005 and runs on one clock, with a target of 575 MHz
+on ASAP7.
 
 ```
             +------------+   +----------+   +-----------------+   +-------------+
@@ -39,9 +39,21 @@ Verilog-2005 and runs on one clock, with a target of 575 MHz on ASAP7.
 - Abort by stream with a refusal that software can poll (ABORT_FULL), APB4
   registers, 64-bit counters and an interrupt.
 
-The ports, registers and formats are specified in `doc/interface.rst`. The
-microarchitecture is described in `doc/design.rst`, and the review findings
-with their covering tests in `doc/design_review.rst`.
+## Documents
+
+| Title | File | Contents |
+| --- | --- | --- |
+| Stord-CDC interface specification | `doc/interface.rst` | ports, chunking rules, records, index format, registers |
+| Stord-CDC microarchitecture | `doc/design.rst` | units, pipelines and budgets |
+| Design review | `doc/design_review.rst` | failing cases found in the plan, their fixes and covering tests |
+| Code coverage | `doc/coverage.rst` | tests, coverage, exclusions and the seed sweep |
+| Formal proofs | `doc/formal.rst` | SymbiYosys properties and their depths |
+| Mutation testing | `doc/mutants.rst` | planted faults and the tests that catch them |
+| Index protocol models | `doc/index_protocol.rst` | Murphi models of the index |
+| Synthesis | `doc/synthesis.rst` | whole-build synthesis, paths and cells per unit |
+| Layout | `doc/layout.rst` | unit-by-unit layout, constraints and results |
+
+The register offsets and fields are also given in the C header `sd_regs.h`.
 
 ## Running
 
@@ -61,13 +73,13 @@ the unrelated S-Lang library and its Yosys has no `read_slang`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, fails on latches, loops and bad nets |
 | `make perf` | throughput, latency, reads in flight and ring stress at the top level |
-| `make formal` | SymbiYosys proofs of `doc/formal.rst` |
+| `make formal` | SymbiYosys proofs (Formal proofs) |
 | `make coverage` | line and branch coverage of the RTL and the cover points, fails below 90% |
-| `make mutants` | the planted-fault table of `doc/mutants.rst` against the unit benches |
+| `make mutants` | the planted-fault table of Mutation testing against the unit benches |
 | `make cutcheck` | the model's cuts of a data file against a cut list (see Known issues) |
 | `make synth` | ASAP7 synthesis of both builds (`SD_BUILD=rabin` or `gear` for one) and slow-corner timing |
 | `make synth-units` | the same with the units kept apart, for the cells per unit |
-| `make pnr` | unit-by-unit layout on ASAP7, checked at the WC and BC corners (`doc/layout.rst`) |
+| `make pnr` | unit-by-unit layout on ASAP7, checked at the WC and BC corners (Layout) |
 | `make netlist` | netlist tests: reset from X in Icarus, and `single_random` on the whole netlist with Liberty cell functions |
 | `make model` | Murphi models of the index protocol |
 | `make help` | these targets, the options and the test names |
@@ -102,7 +114,7 @@ made.
 
 ## Measured results
 
-Targets are the customer's. Each figure names the make target that measured
+Targets are the required figures of the block. Each figure names the make target that measured
 it and the commit it was measured at. The simulation figures are from seed 1.
 
 | Figure | Target | Rabin | Gear | Measured by | Commit |
@@ -113,7 +125,7 @@ it and the commit it was measured at. The simulation figures are from seed 1.
 | same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 379.2 | 492, 377.5 | `make top_rabin_latency_load`, `make top_gear_latency_load` | 5b59fb8 |
 | mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.993) | 16.0 (15.993) | `make top_rabin_inflight`, `make top_gear_inflight` | 5b59fb8 |
 | same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | 5b59fb8 |
-| SHA-256 cycles per block, back to back in one slot | 130 | 130 (1.00 block per 130 cycles) | | `make unit-sha` | 5b59fb8 |
+| SHA-256 cycles per block, back to back in one slot | 130 (budget of the microarchitecture) | 130 (1.00 block per 130 cycles) | | `make unit-sha` | 5b59fb8 |
 | line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.9% lines, 99.1% branches | 99.8% lines, 98.7% branches | `make coverage` | c06ad5f |
 | same, all runs together | at least 90% | 100.0% lines, 99.6% branches | | `make coverage` | c06ad5f |
 
@@ -221,7 +233,7 @@ NETLIST_CELLS=liberty`). It runs at about 185 cycles per second.
   which runs their sequential UDP tables with blocking assignments, so
   `netlist_rabin_sd_loop_single_random` fails and is listed, while every
   netlist test with the Liberty cell functions passes.
-- Planted fault m03 of `doc/mutants.rst` survives and is waived with its
+- Planted fault m03 of Mutation testing survives and is waived with its
   reason in the same document.
 - The test `abort_full` checks that at least 32 records wait with the input
   blocked, not that all 64 chunk tags are held. By the bench's count the input
