@@ -340,6 +340,57 @@ for, and the performance tests keep their measurement windows:
      - 224 KiB
      - 184 KiB, still queued when the window closes
 
+Index memory tests
+------------------
+
+Most tests use a bench memory that answers in order with a fixed latency.
+Five top-level tests drive the index port the way a busy memory system can,
+and the bench memory checks the master's side of the port in every test:
+
+* a read ID is presented again only after the RLAST of its read was
+  accepted, and a write ID only after its write response,
+* at most 16 reads and 16 writes are outstanding,
+* no W beat is presented before the AW of its burst,
+* no bucket is read while a write to it waits for its response, and no
+  bucket is written while a read of it is outstanding,
+* an insert carries strobes on exactly its entry, its locator and the
+  control word, goes into the entry the count names and increments the
+  count,
+* a new bucket is written whole, with entries 1 and 2 zero, count 1 and no
+  overflow, and a link goes only into a bucket without one, after the
+  new bucket's write response and never after a failed one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``mem_reorder``
+     - reads of different IDs returned in any order with their beats
+       interleaved, and every read and write taking 1 to 1,000 cycles
+   * - ``mem_stall``
+     - ARREADY, AWREADY and WREADY toggling every cycle, held low for up
+       to 1,000 cycles, or both, and write responses 500 to 1,500 cycles
+       behind the data
+   * - ``mem_beat_errors``
+     - SLVERR or DECERR on the first, a middle or the last beat of a read
+       and on inserts, new buckets and links, with other probes in flight.
+       Every error result is traced to an error response on its chain or to
+       the failed write of its locator, and every error response to a result
+   * - ``mem_software_index``
+     - index content that software can leave: a bucket linked to itself, a
+       link back to the home bucket from a bucket with a free entry, a chain
+       one bucket longer than CHAIN_LIMIT with a chunk in its last bucket
+       and one in the bucket past the limit, and a chain of exactly
+       CHAIN_LIMIT buckets with one free entry. Each result is compared with
+       the model walking the same image
+   * - ``mem_merge_write``
+     - six streams sending the same data a few hundred cycles apart with
+       write responses over 800 cycles late, so the later copies of a chunk
+       merge while its insert or spill waits for its writes, and a copy sent
+       afterwards finds every chunk in memory
+
 Seed sweep
 ----------
 
@@ -356,8 +407,8 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 (``SWEEP_TESTS``): ``single_random``,
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
-``index_errors``, ``free_empty`` and the sixteen register, counter,
-interrupt, reset and abort tests. The other top-level tests
+``index_errors``, ``free_empty``, the sixteen register, counter,
+interrupt, reset and abort tests and the five index memory tests. The other top-level tests
 (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are

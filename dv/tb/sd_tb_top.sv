@@ -73,6 +73,7 @@ module sd_tb_top;
     sd_top_tests_pkg::sd_top_tests tests;
     sd_perf_tests_pkg::sd_perf_tests perf;
     sd_ctrl_tests_pkg::sd_ctrl_tests ctrl;
+    sd_memory_tests_pkg::sd_memory_tests memory;
     if (!$value$plusargs("TEST=%s", test)) test = "single_random";
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -100,11 +101,13 @@ module sd_tb_top;
     join_none
     perf = new(tb);
     ctrl = new(tb);
+    memory = new(tb);
 `ifdef SD_NETLIST
     if (perf.has(test)) sd_tb_pkg::fail("performance tests need the internal probe");
 `endif
     if (perf.has(test)) perf.run(test);
     else if (ctrl.has(test)) ctrl.run(test);
+    else if (memory.has(test)) memory.run(test);
     else begin
       tests = new(tb);
       tests.run(test);

@@ -1,7 +1,7 @@
 # End-to-end tests of sd_top, one Verilator binary per build
 
 TOP_TB_SRCS := dv/tb/sd_tb_if.sv dv/tb/sd_tb_pkg.sv dv/tests/sd_top_tests.sv \
-	dv/tests/sd_perf_tests.sv dv/tests/sd_ctrl_tests.sv \
+	dv/tests/sd_perf_tests.sv dv/tests/sd_ctrl_tests.sv dv/tests/sd_memory_tests.sv \
 	dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv $(sort $(wildcard dv/sva/*.sv))
 TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
@@ -10,7 +10,9 @@ TOP_TESTS := segmentation multi_stream single_random second_pass reset_mid final
 	cut_edges max_match free_empty index_errors collide abort_edge
 CTRL_TESTS := release_edge reset_ports counters free_push_spill reset_alone abort_digest reset_first_cycle \
 	abort_two_instances abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
+MEMORY_TESTS := mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index
 TOP_TESTS := $(CTRL_TESTS) $(TOP_TESTS)
+TOP_TESTS := $(MEMORY_TESTS) $(TOP_TESTS)
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
 TOP_ARGS ?=
