@@ -344,8 +344,8 @@ Index memory tests
 ------------------
 
 Most tests use a bench memory that answers in order with a fixed latency.
-Five top-level tests drive the index port the way a busy memory system can,
-and the bench memory checks the master's side of the port in every test:
+Six top-level tests aim at the index and its memory port instead, and the
+bench memory checks the master's side of the port in every test:
 
 * a read ID is presented again only after the RLAST of its read was
   accepted, and a write ID only after its write response,
@@ -371,8 +371,8 @@ and the bench memory checks the master's side of the port in every test:
        interleaved, and every read and write taking 1 to 1,000 cycles
    * - ``mem_stall``
      - ARREADY, AWREADY and WREADY toggling every cycle, held low for up
-       to 1,000 cycles, or both, and write responses 500 to 1,500 cycles
-       behind the data
+       to 1,000 cycles, or both, WREADY raised without waiting for the AW,
+       and write responses 500 to 1,500 cycles behind the data
    * - ``mem_beat_errors``
      - SLVERR or DECERR on the first, a middle or the last beat of a read
        and on inserts, new buckets and links, with other probes in flight.
@@ -390,6 +390,10 @@ and the bench memory checks the master's side of the port in every test:
        write responses over 800 cycles late, so the later copies of a chunk
        merge while its insert or spill waits for its writes, and a copy sent
        afterwards finds every chunk in memory
+   * - ``mem_address_wrap``
+     - INDEX_BASE just below 2^48, so half of the home buckets wrap to the
+       bottom of the address space and one sits at address 0, with results
+       compared probe by probe with the model
 
 Seed sweep
 ----------
@@ -408,8 +412,8 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
 ``index_errors``, ``free_empty``, the sixteen register, counter,
-interrupt, reset and abort tests and the five index memory tests. The other top-level tests
-(``final_lengths``, ``second_pass`` and the performance tests) draw at random
+interrupt, reset and abort tests and the six index memory tests. The other
+top-level tests (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are
 built one after the other. The runs go seed by seed, so a sweep that is

@@ -55,11 +55,13 @@ class sd_axi_memory extends sd_mem_view;
 
   // Optional modes, all off by default: a ready pattern per channel (AR, AW,
   // W), read beats of different IDs switched at every beat, a read error on
-  // one beat of the burst, and DECERR as well as SLVERR.
+  // one beat of the burst, DECERR as well as SLVERR, and W beats taken
+  // before their AW, as AXI4 lets a slave do.
   sd_ready_mode_e     ready_mode   [3] = '{READY_PERCENT, READY_PERCENT, READY_PERCENT};
   int                 stretch_low_max = 1000;
   int                 stretch_high_max = 30;
   bit                 interleave_switch = 0;
+  bit                 w_before_aw = 0;
   int                 read_error_beat = ERROR_BEAT_ALL;
   bit                 decode_errors = 0;
   bit                 ready_level  [3];
@@ -70,6 +72,9 @@ class sd_axi_memory extends sd_mem_view;
   sd_axi_burst        writes_data  [$];
   sd_axi_burst        responses    [$];
   sd_axi_burst        read_active;
+  bit      [127:0]    held_data    [$];
+  bit      [15:0]     held_strobe  [$];
+  bit                 held_last    [$];
   sd_axi_burst        response_active;
 
   // what happened
@@ -81,6 +86,7 @@ class sd_axi_memory extends sd_mem_view;
   int                 max_reads_outstanding;
   int                 max_writes_outstanding;
   longint             interleaved_beats;
+  longint             early_w_beats;
   longint             reordered_reads;
   longint             reordered_responses;
   longint             stall_longest[3];
@@ -115,6 +121,9 @@ class sd_axi_memory extends sd_mem_view;
   function void reset_state();
     reads.delete();
     writes_data.delete();
+    held_data.delete();
+    held_strobe.delete();
+    held_last.delete();
     responses.delete();
     read_active = null;
     response_active = null;
@@ -517,14 +526,22 @@ class sd_axi_memory extends sd_mem_view;
         if (writes_outstanding() > max_writes_outstanding) max_writes_outstanding = writes_outstanding();
       end
 
-      // write data, in AW order
+      // write data, in AW order, held here while its AW has not come
       if (w_fire) begin
-        sd_axi_burst b = writes_data[0];
-        write_beat(b, w_data, w_strobe, w_last);
+        if (w_bursts_done >= aw_accepted) early_w_beats++;
+        held_data.push_back(w_data);
+        held_strobe.push_back(w_strobe);
+        held_last.push_back(w_last);
         w_beats_in_burst++;
-        if (b.beat > b.len) begin
+        if (w_last) begin
           w_bursts_done++;
           w_beats_in_burst = 0;
+        end
+      end
+      while (held_data.size() > 0 && writes_data.size() > 0) begin
+        sd_axi_burst b = writes_data[0];
+        write_beat(b, held_data.pop_front(), held_strobe.pop_front(), held_last.pop_front());
+        if (b.beat > b.len) begin
           void'(writes_data.pop_front());
           b.ready_cycle = ready_at(vif.cycle, write_latency_min, write_latency_max);
           responses.push_back(b);
@@ -568,7 +585,8 @@ class sd_axi_memory extends sd_mem_view;
 
       vif.m_axi_arready = ready_next(0, ar_ready_percent);
       vif.m_axi_awready = ready_next(1, aw_ready_percent);
-      if (ready_mode[2] == READY_PERCENT)
+      if (w_before_aw) vif.m_axi_wready = ready_next(2, w_ready_percent);
+      else if (ready_mode[2] == READY_PERCENT)
         vif.m_axi_wready = (writes_data.size() > 0 || aw_fire) && chance(w_ready_percent);
       else vif.m_axi_wready = ready_next(2, w_ready_percent) && (writes_data.size() > 0 || aw_fire);
 

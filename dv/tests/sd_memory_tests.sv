@@ -25,7 +25,8 @@ package sd_memory_tests_pkg;
 
     function bit has(string name);
       case (name)
-        "mem_reorder", "mem_stall", "mem_beat_errors", "mem_software_index", "mem_merge_write":
+        "mem_reorder", "mem_stall", "mem_beat_errors", "mem_software_index", "mem_merge_write",
+            "mem_address_wrap":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -42,6 +43,7 @@ package sd_memory_tests_pkg;
         "mem_beat_errors":    mem_beat_errors();
         "mem_software_index": mem_software_index();
         "mem_merge_write":    mem_merge_write();
+        "mem_address_wrap":   mem_address_wrap();
         default:              fail({"unknown test ", name});
       endcase
     endtask
@@ -166,7 +168,8 @@ package sd_memory_tests_pkg;
     endtask
 
     // ARREADY, AWREADY and WREADY toggle every cycle or stay low for up to
-    // 1,000 cycles, and write responses come 500 to 1,500 cycles after the data.
+    // 1,000 cycles, WREADY does not wait for the AW, and write responses come
+    // 500 to 1,500 cycles after the data.
     task mem_stall();
       sd_cfg c = new();
       top.small_chunks(c);
@@ -176,6 +179,7 @@ package sd_memory_tests_pkg;
       reorder_memory(10, 100, 500, 1500);
       env.mem.stretch_low_max = 1000;
       env.mem.stretch_high_max = 20;
+      env.mem.w_before_aw = 1;
       top.random_backpressure();
       env.source.max_burst = 8;
       top.bring_up(c);
@@ -188,6 +192,7 @@ package sd_memory_tests_pkg;
       phases_done = 1;
       env.end_checks();
       memory_summary();
+      note($sformatf("%0d W beats taken before their AW", env.mem.early_w_beats));
       for (int ch = 0; ch < 3; ch++)
         if (env.mem.stall_longest[ch] < 300)
           fail($sformatf("channel %0d never waited 300 cycles for READY", ch));
@@ -212,6 +217,7 @@ package sd_memory_tests_pkg;
       env.mem.read_error_beat = ERROR_BEAT_EDGES;
       env.mem.decode_errors = 1;
       env.mem.error_drops_write = chance(50);
+      env.mem.w_before_aw = chance(50);
       top.random_backpressure();
       env.source.max_burst = 8;
       env.sb.keep_log = 1;
@@ -470,6 +476,55 @@ package sd_memory_tests_pkg;
         fail($sformatf("only %0d digests merged for %0d distinct chunks sent six times",
                        env.counters[SD_CNT_MERGED], distinct));
       env.end_test();
+    endtask
+
+    // INDEX_BASE just below 2^48, so the upper half of the home buckets wraps
+    // to the bottom of the address space and one of them sits at address 0.
+    task mem_address_wrap();
+      sd_cfg c = new();
+      byte unsigned data[];
+      int s = $urandom_range(15, 0);
+      int wrapped = 0;
+      int unwrapped = 0;
+      int at_zero = 0;
+      bit refused;
+      top.small_chunks(c);
+      c.bucket_bits = $urandom_range(4, 2);
+      c.index_base = (64'h0001_0000_0000_0000 - 128 * ((1 << c.bucket_bits) / 2)) & 64'h0000_FFFF_FFFF_FFFF;
+      c.locator_next = random64() >> 2;
+      c.chain_limit = 8;
+      c.exact_index = 1;
+      c.free_initial = 0;
+      c.free_refill = 0;
+      top.ordered_memory();
+      top.random_backpressure();
+      env.sb.keep_log = 1;
+      top.bring_up(c);
+
+      // free buckets low in memory, clear of the wrapped home buckets
+      env.next_free = 64'h0000_0400_0000 + 128 * $urandom_range(1000, 0);
+      for (int i = 0; i < SD_FREE_DEPTH; i++) begin
+        env.push_free(refused);
+        if (refused) fail($sformatf("FREE_PUSH of %012h refused", env.next_free));
+      end
+      c.free_refill = 1;
+
+      top.fill_with_repeats(data, top.scaled(128 * 1024));
+      env.source.send(s, top.make_instance(data, sd_seg_policy::mixed()));
+      env.wait_drained();
+      for (int i = 0; i < env.sb.received[s].size(); i++) begin
+        sd_record r = env.sb.received[s][i];
+        longint unsigned bucket;
+        if (r.kind != SD_KIND_CHUNK) continue;
+        bucket = env.sb.home_bucket(r.digest);
+        if (bucket < c.index_base) wrapped++;
+        else unwrapped++;
+        if (bucket == 0) at_zero++;
+      end
+      note($sformatf("%0d chunks in wrapped home buckets, %0d below 2^48, %0d in the bucket at address 0",
+                     wrapped, unwrapped, at_zero));
+      if (wrapped == 0 || unwrapped == 0) fail("the chunks did not reach home buckets on both sides of the wrap");
+      env.finish();
     endtask
   endclass
 

@@ -6,7 +6,7 @@ SWEEP_TESTS ?= single_random segmentation multi_stream collide max_match cut_edg
 	abort_edge reset_mid index_chain index_errors free_empty regs counters irq reset_alone \
 	reset_first_cycle reset_ports abort_idle abort_twice abort_stalled abort_digest \
 	abort_two_instances aborts16 abort_full release_edge config_busy free_push_spill \
-	mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index
+	mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap
 SWEEP_BUILDS ?= rabin gear
 SWEEP_TIMEOUT ?= 900
 SWEEP_ARGS ?=

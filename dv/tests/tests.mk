@@ -10,7 +10,7 @@ TOP_TESTS := segmentation multi_stream single_random second_pass reset_mid final
 	cut_edges max_match free_empty index_errors collide abort_edge
 CTRL_TESTS := release_edge reset_ports counters free_push_spill reset_alone abort_digest reset_first_cycle \
 	abort_two_instances abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
-MEMORY_TESTS := mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index
+MEMORY_TESTS := mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap
 TOP_TESTS := $(CTRL_TESTS) $(TOP_TESTS)
 TOP_TESTS := $(MEMORY_TESTS) $(TOP_TESTS)
 TOP_SEED ?= 1
