@@ -370,9 +370,10 @@ bench memory checks the master's side of the port in every test:
      - reads of different IDs returned in any order with their beats
        interleaved, and every read and write taking 1 to 1,000 cycles
    * - ``mem_stall``
-     - ARREADY, AWREADY and WREADY toggling every cycle, held low for up
-       to 1,000 cycles, or both, WREADY raised without waiting for the AW,
-       and write responses 500 to 1,500 cycles behind the data
+     - ARREADY, AWREADY, WREADY, RVALID and BVALID toggling every cycle,
+       held low for up to 1,000 cycles, or both, WREADY raised without
+       waiting for the AW, and write responses 500 to 1,500 cycles behind
+       the data
    * - ``mem_beat_errors``
      - SLVERR or DECERR on the first, a middle or the last beat of a read
        and on inserts, new buckets and links, with other probes in flight.

@@ -54,18 +54,18 @@ class sd_axi_memory extends sd_mem_view;
   bit                 error_drops_write = 0;
 
   // Optional modes, all off by default: a ready pattern per channel (AR, AW,
-  // W), read beats of different IDs switched at every beat, a read error on
+  // W, and the valid of R and B), read beats of different IDs switched at every beat, a read error on
   // one beat of the burst, DECERR as well as SLVERR, and W beats taken
   // before their AW, as AXI4 lets a slave do.
-  sd_ready_mode_e     ready_mode   [3] = '{READY_PERCENT, READY_PERCENT, READY_PERCENT};
+  sd_ready_mode_e     ready_mode   [5] = '{default: READY_PERCENT};
   int                 stretch_low_max = 1000;
   int                 stretch_high_max = 30;
   bit                 interleave_switch = 0;
   bit                 w_before_aw = 0;
   int                 read_error_beat = ERROR_BEAT_ALL;
   bit                 decode_errors = 0;
-  bit                 ready_level  [3];
-  int                 ready_left   [3];
+  bit                 ready_level  [5];
+  int                 ready_left   [5];
 
   // outstanding work
   sd_axi_burst        reads        [$];
@@ -89,7 +89,7 @@ class sd_axi_memory extends sd_mem_view;
   longint             early_w_beats;
   longint             reordered_reads;
   longint             reordered_responses;
-  longint             stall_longest[3];
+  longint             stall_longest[5];
   int                 read_error_positions[8];
   longint             decode_error_count;
   longint             insert_errors;
@@ -110,7 +110,7 @@ class sd_axi_memory extends sd_mem_view;
   longint             spill_done_cycle[longint unsigned];
   bit                 spill_failed[longint unsigned];
   bit                 hazard_checks = 1;
-  longint             stall_run[3];
+  longint             stall_run[5];
 
   function new(sd_vif_t vif);
     this.vif = vif;
@@ -133,7 +133,7 @@ class sd_axi_memory extends sd_mem_view;
     aw_waiting = 0;
     last_r_id = -1;
     last_r_open = 0;
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < 5; c++) begin
       ready_level[c] = 0;
       ready_left[c] = 0;
       stall_run[c] = 0;
@@ -179,7 +179,8 @@ class sd_axi_memory extends sd_mem_view;
     return now + $urandom_range(high, low);
   endfunction
 
-  // Ready of AR (0), AW (1) or W (2) for the next cycle. The percent mode
+  // Ready of AR (0), AW (1) or W (2), or valid of R (3) or B (4), for the
+  // next cycle. The percent mode
   // draws exactly as before, so tests that do not set a mode keep their stimulus.
   function bit ready_next(int channel, int percent);
     case (ready_mode[channel])
@@ -197,7 +198,8 @@ class sd_axi_memory extends sd_mem_view;
     return ready_level[channel];
   endfunction
 
-  // longest run of cycles with VALID high and READY low
+  // longest run of cycles with VALID high and READY low, or for R and B
+  // with a response ready and VALID low
   function void note_stall(int channel, bit valid, bit ready);
     if (valid && !ready) begin
       stall_run[channel]++;
@@ -464,6 +466,8 @@ class sd_axi_memory extends sd_mem_view;
       note_stall(0, vif.rst_n && vif.m_axi_arvalid, vif.m_axi_arready);
       note_stall(1, vif.rst_n && vif.m_axi_awvalid, vif.m_axi_awready);
       note_stall(2, vif.rst_n && vif.m_axi_wvalid, vif.m_axi_wready);
+      note_stall(3, vif.rst_n && read_active != null, vif.m_axi_rvalid);
+      note_stall(4, vif.rst_n && response_active != null, vif.m_axi_bvalid);
       if (vif.rst_n)
         check_presented(vif.m_axi_arvalid, int'(vif.m_axi_arid), longint'(vif.m_axi_araddr),
                         vif.m_axi_awvalid, int'(vif.m_axi_awid), longint'(vif.m_axi_awaddr),
@@ -563,7 +567,9 @@ class sd_axi_memory extends sd_mem_view;
       end
       if (!vif.m_axi_rvalid) begin
         if (read_active == null) read_active = choose_read(vif.cycle);
-        if (read_active != null && chance(r_valid_percent)) drive_read(read_active);
+        if (ready_mode[3] == READY_PERCENT) begin
+          if (read_active != null && chance(r_valid_percent)) drive_read(read_active);
+        end else if (ready_next(3, r_valid_percent) && read_active != null) drive_read(read_active);
       end
 
       // write responses
@@ -576,7 +582,8 @@ class sd_axi_memory extends sd_mem_view;
       end
       if (!vif.m_axi_bvalid) begin
         if (response_active == null) response_active = choose(responses, vif.cycle);
-        if (response_active != null && chance(b_valid_percent)) begin
+        if (response_active != null && (ready_mode[4] == READY_PERCENT ? chance(b_valid_percent) :
+                                        ready_next(4, b_valid_percent))) begin
           vif.m_axi_bvalid = 1'b1;
           vif.m_axi_bid = 4'(response_active.id);
           vif.m_axi_bresp = response_active.error ? response_active.resp : 2'b00;

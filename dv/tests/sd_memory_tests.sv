@@ -70,8 +70,9 @@ package sd_memory_tests_pkg;
                      env.mem.read_bursts, env.mem.write_bursts, env.mem.interleaved_beats,
                      env.mem.reordered_reads, env.mem.reordered_responses,
                      env.mem.max_reads_outstanding, env.mem.max_writes_outstanding));
-      note($sformatf("memory: longest waits AR %0d, AW %0d, W %0d cycles", env.mem.stall_longest[0],
-                     env.mem.stall_longest[1], env.mem.stall_longest[2]));
+      note($sformatf("memory: longest waits AR %0d, AW %0d, W %0d, R %0d, B %0d cycles",
+                     env.mem.stall_longest[0], env.mem.stall_longest[1], env.mem.stall_longest[2],
+                     env.mem.stall_longest[3], env.mem.stall_longest[4]));
     endfunction
 
     // Software writes to the index go to both images.
@@ -119,7 +120,7 @@ package sd_memory_tests_pkg;
     task ready_phases(int phase_cycles);
       int phase = 0;
       while (!phases_done) begin
-        for (int c = 0; c < 3; c++)
+        for (int c = 0; c < 5; c++)
           case (phase % 3)
             0: env.mem.ready_mode[c] = READY_TOGGLE;
             1: env.mem.ready_mode[c] = READY_STRETCH;
@@ -167,9 +168,9 @@ package sd_memory_tests_pkg;
       env.end_test();
     endtask
 
-    // ARREADY, AWREADY and WREADY toggle every cycle or stay low for up to
-    // 1,000 cycles, WREADY does not wait for the AW, and write responses come
-    // 500 to 1,500 cycles after the data.
+    // ARREADY, AWREADY, WREADY, RVALID and BVALID toggle every cycle or stay
+    // low for up to 1,000 cycles, WREADY does not wait for the AW, and write
+    // responses come 500 to 1,500 cycles after the data.
     task mem_stall();
       sd_cfg c = new();
       top.small_chunks(c);
@@ -193,9 +194,9 @@ package sd_memory_tests_pkg;
       env.end_checks();
       memory_summary();
       note($sformatf("%0d W beats taken before their AW", env.mem.early_w_beats));
-      for (int ch = 0; ch < 3; ch++)
+      for (int ch = 0; ch < 5; ch++)
         if (env.mem.stall_longest[ch] < 300)
-          fail($sformatf("channel %0d never waited 300 cycles for READY", ch));
+          fail($sformatf("channel %0d of AR, AW, W, R and B never waited 300 cycles", ch));
       env.end_test();
     endtask
 
