@@ -431,6 +431,62 @@ top-level test, and the seed sweep runs them too.
        the cycle in which a spill finds the free list empty, including a clear
        of another bit in that cycle, with ``irq`` dated against each event.
 
+Index memory tests
+------------------
+
+Most tests use a bench memory that answers in order with a fixed latency.
+Six top-level tests aim at the index and its memory port instead, and the
+bench memory checks the master's side of the port in every test:
+
+* a read ID is presented again only after the RLAST of its read was
+  accepted, and a write ID only after its write response,
+* at most 16 reads and 16 writes are outstanding,
+* no W beat is presented before the AW of its burst,
+* no bucket is read while a write to it waits for its response, and no
+  bucket is written while a read of it is outstanding,
+* an insert carries strobes on exactly its entry, its locator and the
+  control word, goes into the entry the count names and increments the
+  count,
+* a new bucket is written whole, with entries 1 and 2 zero, count 1 and no
+  overflow, and a link goes only into a bucket without one, after the
+  new bucket's write response and never after a failed one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``mem_reorder``
+     - reads of different IDs returned in any order with their beats
+       interleaved, and every read and write taking 1 to 1,000 cycles
+   * - ``mem_stall``
+     - ARREADY, AWREADY, WREADY, RVALID and BVALID toggling every cycle,
+       held low for up to 1,000 cycles, or both, WREADY raised without
+       waiting for the AW, and write responses 500 to 1,500 cycles behind
+       the data
+   * - ``mem_beat_errors``
+     - SLVERR or DECERR on the first, a middle or the last beat of a read
+       and on inserts, new buckets and links, with other probes in flight.
+       Every error result is traced to an error response on its chain or to
+       the failed write of its locator, and every error response to a result
+   * - ``mem_software_index``
+     - index content that software can leave: a bucket linked to itself, a
+       link back to the home bucket from a bucket with a free entry, a chain
+       one bucket longer than CHAIN_LIMIT with a chunk in its last bucket
+       and one in the bucket past the limit, and a chain of exactly
+       CHAIN_LIMIT buckets with one free entry. Each result is compared with
+       the model walking the same image
+   * - ``mem_merge_write``
+     - six streams sending the same data a few hundred cycles apart with
+       write responses over 800 cycles late, so the later copies of a chunk
+       merge while its insert or spill waits for its writes, and a copy sent
+       afterwards finds every chunk in memory
+   * - ``mem_address_wrap``
+     - INDEX_BASE just below 2^48, so half of the home buckets wrap to the
+       bottom of the address space and one sits at address 0, with results
+       compared probe by probe with the model
+
 Seed sweep
 ----------
 
@@ -448,8 +504,8 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
 ``index_errors``, ``free_empty``, the twenty register, counter,
-interrupt, reset and abort tests and the six chunk boundary tests. The other
-top-level tests
+interrupt, reset and abort tests, the six chunk boundary tests and the six
+index memory tests. The other top-level tests
 (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are

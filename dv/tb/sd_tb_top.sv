@@ -75,6 +75,7 @@ module sd_tb_top;
     sd_ctrl_tests_pkg::sd_ctrl_tests ctrl;
     sd_data_tests_pkg::sd_data_tests data;
     sd_control_tests_pkg::sd_control_tests control;
+    sd_memory_tests_pkg::sd_memory_tests memory;
     if (!$value$plusargs("TEST=%s", test)) test = "single_random";
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -104,6 +105,7 @@ module sd_tb_top;
     ctrl = new(tb);
     data = new(tb);
     control = new(tb);
+    memory = new(tb);
 `ifdef SD_NETLIST
     if (perf.has(test)) sd_tb_pkg::fail("performance tests need the internal probe");
 `endif
@@ -111,6 +113,7 @@ module sd_tb_top;
     else if (ctrl.has(test)) ctrl.run(test);
     else if (data.has(test)) data.run(test);
     else if (control.has(test)) control.run(test);
+    else if (memory.has(test)) memory.run(test);
     else begin
       tests = new(tb);
       tests.run(test);
