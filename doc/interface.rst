@@ -738,6 +738,9 @@ by MIN_SIZE. In the other registers, bits that no field uses are ignored on a
 write and read as 0. A FREE_PUSH_LO write is refused only for its ``pstrb``,
 and an address with bits 6:0 set is refused by the FREE_PUSH_HI write that
 would push it. GEAR_INDEX wraps from 255 to 0 after a GEAR_DATA_HI write.
+An address that is not a multiple of 4 is unmapped, and a read ignores
+``pstrb``. Reset clears the words held from FREE_PUSH_LO and GEAR_DATA_LO, so a
+HI write with no LO write since reset takes 0 as its low word.
 
 ABORT, RELEASE, IRQ_STATUS, IRQ_ENABLE, FREE_PUSH and the counters work at any
 time. An ABORT write is refused only by ABORT_FULL and by the checks that apply
