@@ -817,7 +817,8 @@ Interrupts
      - a probe ends with CHAIN_ERROR
    * - 2
      - FREE_EMPTY
-     - a spill finds the free list empty
+     - a spill finds the free list empty, once per spill however long it
+       waits, so a clear during the wait is not undone
 
 A bit stays set until software writes 1 to it. When an event sets a bit in the
 cycle that software clears it, the bit stays set. ``irq`` is a register that
