@@ -37,6 +37,7 @@ class sd_instance;
   byte unsigned data[];
   bit           last = 1;
   sd_seg_policy policy;
+  bit     [7:0] keeps[$];  // TKEEP of each beat in turn, overriding the policy
 endclass
 
 class sd_axis_source;
@@ -140,8 +141,14 @@ class sd_axis_source;
     int left = item.data.size() - cursor[s];
     int take;
     bit [7:0] keep = 0;
+    bit listed = item.keeps.size() > 0;
 
-    if (left == 0) take = 0;
+    if (listed) begin
+      keep = item.keeps.pop_front();
+      take = $countones(keep);
+      if (take > left)
+        fail($sformatf("TKEEP %08b of stream %0d asks for %0d bytes, %0d are left", keep, s, take, left));
+    end else if (left == 0) take = 0;
     else if (chance(p.null_percent)) take = 0;
     else if (chance(p.full_percent)) take = left < 8 ? left : 8;
     else begin
@@ -150,7 +157,7 @@ class sd_axis_source;
     end
 
     // pick the kept lanes, taken in lane order
-    if (take > 0 && take < 8 && chance(p.sparse_percent)) begin
+    if (!listed && take > 0 && take < 8 && chance(p.sparse_percent)) begin
       int placed = 0;
       while (placed < take) begin
         int lane = $urandom % 8;
@@ -159,7 +166,7 @@ class sd_axis_source;
           placed++;
         end
       end
-    end else begin
+    end else if (!listed) begin
       for (int i = 0; i < take; i++) keep[i] = 1'b1;
     end
 
@@ -178,9 +185,9 @@ class sd_axis_source;
 
     present_last = 0;
     present_ends_item = 0;
-    if (cursor[s] == item.data.size()) begin
+    if (cursor[s] == item.data.size() && item.keeps.size() == 0) begin
       if (!item.last) present_ends_item = 1;
-      else if (take == 0 || !chance(p.empty_last_percent)) begin
+      else if (listed || take == 0 || !chance(p.empty_last_percent)) begin
         present_last = 1;
         present_ends_item = 1;
       end
