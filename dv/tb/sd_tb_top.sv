@@ -74,6 +74,7 @@ module sd_tb_top;
     sd_perf_tests_pkg::sd_perf_tests perf;
     sd_ctrl_tests_pkg::sd_ctrl_tests ctrl;
     sd_data_tests_pkg::sd_data_tests data;
+    sd_keep_tests_pkg::sd_keep_tests keep;
     if (!$value$plusargs("TEST=%s", test)) test = "single_random";
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -102,12 +103,14 @@ module sd_tb_top;
     perf = new(tb);
     ctrl = new(tb);
     data = new(tb);
+    keep = new(tb);
 `ifdef SD_NETLIST
     if (perf.has(test)) sd_tb_pkg::fail("performance tests need the internal probe");
 `endif
     if (perf.has(test)) perf.run(test);
     else if (ctrl.has(test)) ctrl.run(test);
     else if (data.has(test)) data.run(test);
+    else if (keep.has(test)) keep.run(test);
     else begin
       tests = new(tb);
       tests.run(test);

@@ -6,7 +6,8 @@ SWEEP_TESTS ?= single_random segmentation multi_stream collide max_match cut_edg
 	abort_edge reset_mid index_chain index_errors free_empty regs counters irq reset_alone \
 	reset_first_cycle reset_ports abort_idle abort_twice abort_stalled abort_digest \
 	abort_two_instances aborts16 abort_full release_edge config_busy free_push_spill \
-	cut_phases flat_data size_limits byte_interleave record_stall cut_storm
+	cut_phases flat_data size_limits byte_interleave record_stall cut_storm \
+	keep_cuts keep_last
 SWEEP_BUILDS ?= rabin gear
 SWEEP_TIMEOUT ?= 900
 SWEEP_ARGS ?=

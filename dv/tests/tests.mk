@@ -2,7 +2,7 @@
 
 TOP_TB_SRCS := dv/tb/sd_tb_if.sv dv/tb/sd_tb_pkg.sv dv/tests/sd_top_tests.sv \
 	dv/tests/sd_perf_tests.sv dv/tests/sd_ctrl_tests.sv dv/tests/sd_data_tests.sv \
-	dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv $(sort $(wildcard dv/sva/*.sv))
+	dv/tests/sd_keep_tests.sv dv/tb/sd_tb_port_checks.sv dv/tb/sd_tb_top.sv $(sort $(wildcard dv/sva/*.sv))
 TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 # longest first, so a parallel run does not end on a long test
@@ -11,7 +11,8 @@ TOP_TESTS := segmentation multi_stream single_random second_pass reset_mid final
 CTRL_TESTS := release_edge reset_ports counters free_push_spill reset_alone abort_digest reset_first_cycle \
 	abort_two_instances abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
 DATA_TESTS := cut_phases flat_data size_limits record_stall cut_storm byte_interleave
-TOP_TESTS := $(DATA_TESTS) $(CTRL_TESTS) $(TOP_TESTS)
+KEEP_TESTS := keep_cuts keep_last
+TOP_TESTS := $(KEEP_TESTS) $(DATA_TESTS) $(CTRL_TESTS) $(TOP_TESTS)
 TOP_SEED ?= 1
 TOP_TIMEOUT ?= 900
 TOP_ARGS ?=
