@@ -25,12 +25,14 @@ package sd_keep_tests_pkg;
     int          keep_beats   [256];
     int          last_beats   [256];
     int          empty_open_beats;
+    int          empty_first_beats;
     int          empty_instances;
     int          empty_last_after_bytes;
 
     // cuts found at kept position j of a beat with TKEEP k
     int          cut_hits     [256][8];
     int          cut_reasons  [4];
+    int          strict_matches;
 
     function new(sd_vif_t vif);
       this.vif = vif;
@@ -68,6 +70,7 @@ package sd_keep_tests_pkg;
           beat_instance[s].push_back(instance_now[s]);
           keep_beats[keep]++;
           if (keep == 0 && !vif.s_axis_tlast) empty_open_beats++;
+          if (keep == 0 && !vif.s_axis_tlast && offset_now[s] == 0) empty_first_beats++;
           offset_now[s] += $countones(keep);
           if (vif.s_axis_tlast) begin
             last_beats[keep]++;
@@ -103,6 +106,7 @@ package sd_keep_tests_pkg;
                            s, cut, inst));
           cut_hits[beat_keep[s][b]][cut-beat_start[s][b]]++;
           cut_reasons[r.reason]++;
+          if (r.reason == SD_REASON_MATCH && r.length < env.cfg.avg_size) strict_matches++;
         end
       end
     endfunction
@@ -137,8 +141,8 @@ package sd_keep_tests_pkg;
 
     // One instance of random data whose n-th cut, as the model places it,
     // falls on the kept position given by the n-th target. A target is
-    // 8 * TKEEP + position. The instance ends on the last cut beat, after a
-    // short tail, or on an extra zero beat.
+    // 8 * TKEEP + position. The instance may start with a zero beat, and it
+    // ends on the last cut beat, after a short tail, or on an extra zero beat.
     function sd_instance plan_instance(int share[$], int ending);
       sd_instance item = new();
       byte unsigned data[];
@@ -148,6 +152,7 @@ package sd_keep_tests_pkg;
       // no chunk is longer than MAX_SIZE, so the first cuts are all MATCH or MAX
       top.fill_random(data, share.size() * env.cfg.max_size + 64);
       top.model_chunks(data, cuts);
+      if (chance(50)) item.keeps.push_back(8'h00);
       foreach (share[n]) begin
         bit [7:0] keep = 8'(share[n] / 8);
         int position = share[n] % 8;
@@ -191,9 +196,9 @@ package sd_keep_tests_pkg;
       // Sizes and masks that cut a few bytes past MIN_SIZE, by either mask
       // or by force at MAX_SIZE.
       c.min_size = 2048;
-      c.avg_size = 2048 + $urandom_range(64, 0);
-      c.max_size = c.avg_size + $urandom_range(32, 8);
-      c.mask_strict = random_mask(5, 62, 40);
+      c.avg_size = 2048 + $urandom_range(32, 0);
+      c.max_size = c.avg_size + $urandom_range(12, 2);
+      c.mask_strict = random_mask(6, 62, 40);
       c.mask_loose = random_mask(3, 62, 40);
       start(c);
       top.bring_up(c);
@@ -236,11 +241,18 @@ package sd_keep_tests_pkg;
           if (cut_hits[keep][position] == 0) missed++;
       end
       if (missed != 0) fail($sformatf("%0d of the 1024 kept positions saw no cut", missed));
-      if (empty_open_beats == 0 || empty_instances == 0 || empty_last_after_bytes == 0)
-        fail($sformatf("zero TKEEP: %0d beats without TLAST, %0d empty instances, %0d after bytes",
-                       empty_open_beats, empty_instances, empty_last_after_bytes));
-      note($sformatf("every kept position of every TKEEP saw a cut: %0d MATCH and %0d MAX cuts, zero TKEEP on %0d beats without TLAST, %0d empty instances, %0d instances ended by a zero beat",
-                     cut_reasons[SD_REASON_MATCH], cut_reasons[SD_REASON_MAX], empty_open_beats,
+      if (strict_matches == 0 || cut_reasons[SD_REASON_MATCH] == strict_matches ||
+          cut_reasons[SD_REASON_MAX] == 0)
+        fail($sformatf("%0d strict and %0d loose matches and %0d forced cuts, each kind is needed",
+                       strict_matches, cut_reasons[SD_REASON_MATCH] - strict_matches,
+                       cut_reasons[SD_REASON_MAX]));
+      if (empty_open_beats == 0 || empty_first_beats == 0 || empty_instances == 0 ||
+          empty_last_after_bytes == 0)
+        fail($sformatf("zero TKEEP: %0d beats without TLAST (%0d before the first byte), %0d empty instances, %0d after bytes",
+                       empty_open_beats, empty_first_beats, empty_instances, empty_last_after_bytes));
+      note($sformatf("every kept position of every TKEEP saw a cut: %0d strict and %0d loose matches and %0d MAX cuts, zero TKEEP on %0d beats without TLAST, %0d empty instances, %0d instances ended by a zero beat",
+                     strict_matches, cut_reasons[SD_REASON_MATCH] - strict_matches,
+                     cut_reasons[SD_REASON_MAX], empty_open_beats,
                      empty_instances, empty_last_after_bytes));
       env.finish();
     endtask
@@ -249,7 +261,7 @@ package sd_keep_tests_pkg;
     // keep_last
 
     // Instances of 0 to 16 bytes in beats of random TKEEP, each ending on a
-    // beat of a chosen TKEEP so that TLAST comes with every pattern, four
+    // beat of a chosen TKEEP so that TLAST comes with every pattern, eight
     // times over. The instances go to random streams in random order.
     task keep_last();
       sd_cfg c = new();
@@ -262,14 +274,15 @@ package sd_keep_tests_pkg;
       join_none
       watch_beats = 1;
 
-      for (int round = 0; round < 4; round++)
+      for (int round = 0; round < 8; round++)
         for (int keep = 0; keep < 256; keep++) endings.push_back(keep);
       endings.shuffle();
       foreach (endings[i]) begin
         sd_instance item = new();
         bit [7:0] last_keep = 8'(endings[i]);
-        int lead = $urandom_range(16 - $countones(last_keep), 0);
+        int lead = chance(20) ? 0 : $urandom_range(16 - $countones(last_keep), 0);
         int count = lead;
+        if (chance(10)) item.keeps.push_back(8'h00);
         while (count > 0) begin
           bit [7:0] keep;
           do keep = 8'($urandom); while ($countones(keep) > count);
@@ -285,7 +298,7 @@ package sd_keep_tests_pkg;
       watch_beats = 0;
 
       for (int keep = 0; keep < 256; keep++)
-        if (last_beats[keep] < 4)
+        if (last_beats[keep] < 8)
           fail($sformatf("TLAST came with TKEEP %08b on %0d beats", keep, last_beats[keep]));
       if (empty_instances == 0) fail("no empty instance");
       note($sformatf("%0d instances, %0d of them empty, %0d ended by a zero beat after bytes",
