@@ -262,7 +262,8 @@ package sd_keep_tests_pkg;
 
     // Instances of 0 to 16 bytes in beats of random TKEEP, each ending on a
     // beat of a chosen TKEEP so that TLAST comes with every pattern, eight
-    // times over. The instances go to random streams in random order.
+    // times over, and 32 empty instances. The instances go to random streams
+    // in random order.
     task keep_last();
       sd_cfg c = new();
       int endings[$];
@@ -274,13 +275,15 @@ package sd_keep_tests_pkg;
       join_none
       watch_beats = 1;
 
+      // 256 stands for an empty instance
       for (int round = 0; round < 8; round++)
         for (int keep = 0; keep < 256; keep++) endings.push_back(keep);
+      repeat (32) endings.push_back(256);
       endings.shuffle();
       foreach (endings[i]) begin
         sd_instance item = new();
         bit [7:0] last_keep = 8'(endings[i]);
-        int lead = chance(20) ? 0 : $urandom_range(16 - $countones(last_keep), 0);
+        int lead = endings[i] == 256 ? 0 : $urandom_range(16 - $countones(last_keep), 0);
         int count = lead;
         if (chance(10)) item.keeps.push_back(8'h00);
         while (count > 0) begin
@@ -300,7 +303,7 @@ package sd_keep_tests_pkg;
       for (int keep = 0; keep < 256; keep++)
         if (last_beats[keep] < 8)
           fail($sformatf("TLAST came with TKEEP %08b on %0d beats", keep, last_beats[keep]));
-      if (empty_instances == 0) fail("no empty instance");
+      if (empty_instances < 32) fail($sformatf("%0d empty instances", empty_instances));
       note($sformatf("%0d instances, %0d of them empty, %0d ended by a zero beat after bytes",
                      endings.size(), empty_instances, empty_last_after_bytes));
       env.finish();
