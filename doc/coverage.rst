@@ -206,6 +206,36 @@ At seed 1 the longest of them, ``cut_phases``, runs 351,000 cycles in 26 s
 of CPU time on the Rabin build (``make top_rabin_cut_phases``), and the others
 take 7 to 18 s.
 
+TKEEP pattern tests
+-------------------
+
+Two more top-level tests send every TKEEP value at the port. A monitor on
+``s_axis`` logs the TKEEP and the instance offset of every beat taken, and
+after the run each MATCH or MAX record is traced back to the beat that
+carried its last byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``keep_cuts``
+     - the cut byte sits at every kept position of all 255 nonzero TKEEP
+       values (1024 cases), with random patterns and zero beats in the beats
+       before it. The model places the cuts in random data, and sixteen
+       streams take 64 cases each. Instances end on a cut beat, after a
+       short tail or on a zero beat with TLAST, and every stream also sends
+       one empty instance.
+   * - ``keep_last``
+     - 2048 instances of 0 to 16 bytes in beats of random TKEEP, with TLAST
+       on a beat of each of the 256 TKEEP values eight times, and 32 empty
+       instances, all on random streams.
+
+At seed 1 on the Rabin build ``keep_cuts`` runs 281,000 cycles in 18 s of
+CPU time and ``keep_last`` 49,000 cycles in 4 s (``make top_rabin_keep_cuts
+top_rabin_keep_last``). The Gear build takes about the same.
+
 Exclusions
 ----------
 
@@ -409,7 +439,8 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
 ``index_errors``, ``free_empty``, the sixteen register, counter,
-interrupt, reset and abort tests and the six chunk boundary tests. The other top-level tests
+interrupt, reset and abort tests, the six chunk boundary tests and the two
+TKEEP tests. The other top-level tests
 (``final_lengths``, ``second_pass`` and the performance tests) draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds
 (``SWEEP_BUILDS``) with the simulators of the top-level tests, which are
