@@ -76,6 +76,7 @@ module sd_tb_top;
     sd_data_tests_pkg::sd_data_tests data;
     sd_control_tests_pkg::sd_control_tests control;
     sd_memory_tests_pkg::sd_memory_tests memory;
+    sd_keep_tests_pkg::sd_keep_tests keep;
     if (!$value$plusargs("TEST=%s", test)) test = "single_random";
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -106,6 +107,7 @@ module sd_tb_top;
     data = new(tb);
     control = new(tb);
     memory = new(tb);
+    keep = new(tb);
 `ifdef SD_NETLIST
     if (perf.has(test)) sd_tb_pkg::fail("performance tests need the internal probe");
 `endif
@@ -114,6 +116,7 @@ module sd_tb_top;
     else if (data.has(test)) data.run(test);
     else if (control.has(test)) control.run(test);
     else if (memory.has(test)) memory.run(test);
+    else if (keep.has(test)) keep.run(test);
     else begin
       tests = new(tb);
       tests.run(test);
