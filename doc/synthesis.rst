@@ -319,8 +319,10 @@ Outcome
      - 23.8 min, 36 MB
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Gear, e7f0f2d
-     - not run
-     -
+     - not run, stopped in Verilator after 47 minutes at 5.7 GB, before any
+       C++ was written, to keep memory for two layout runs in detailed
+       routing
+     - 6.5 min, 5.8 GB for the Liberty netlist, Verilator not finished
      -
    * - ``make netlist-test NETLIST_CELLS=liberty``
      - Rabin, 4268c66

@@ -182,7 +182,7 @@ the synchronized release (`make netlist-x`, both builds pass). The top-level tes
 (seed 1, 84 chunks in 274,003 cycles, every record checked against the
 reference model) passes in Verilator on the whole Rabin netlist, with cell
 functions read from the ASAP7 Liberty files (`make netlist-test
-NETLIST_CELLS=liberty`). It runs at about 185 cycles per second.
+NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
 
 ## Known issues
 
