@@ -204,9 +204,7 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   every test passes.
 - Reads in flight reach 16 only while write-back keeps up. If every lookup
   spills, a write-back entry holds each miss for two serial writes and reads
-  fall to about 8 at 300 cycles of memory latency (design review row L2).
-  Over every cycle in which any lookup is ready, the top-level figure is 15.5,
-  because upstream (64 chunk tags) does not always supply 16 lookups.
+  fall to about 8 at 300 cycles of memory latency (Design review, row L2).
 - Layout is incomplete. At the release sources the runs `sha_bank`,
   `builder`, `record` and `staging` have not been made, and `front` has
   not finished (`doc/layout.rst`, Not run). On the shared machine
@@ -226,9 +224,9 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   layout attempts (`make pnr`, run `loop_gear`). The path runs from a stage
   register into an address pin of a Gear table macro whose clock arrives about
   94 ps late. Setup has 234 ps of margin.
-- The Gear netlist has had the reset check only. Its top-level test was not
-  run, because its build and run take about 45 minutes and the machine was
-  needed by the layout runs.
+- The Gear netlist has had the reset check only. Its top-level test was
+  started, and its Verilator build was stopped after 47 minutes at 5.7 GB to
+  keep memory for two layout runs in detailed routing.
 - The platform's flop models do not simulate correctly in Verilator 5.052,
   which runs their sequential UDP tables with blocking assignments, so
   `netlist_rabin_sd_loop_single_random` fails and is listed, while every
@@ -241,13 +239,27 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   blocked input leaves free.
 - FREE_EMPTY can count fewer probes than waited. Waiting probes are counted
   one per cycle, lowest write-back entry first, so a probe whose wait ends
-  before its turn is not counted, as the specification now states. The
+  before its turn is not counted, as the specification states. The
   interrupt is raised all the same, and no data is affected.
-- Two review rows have no test of their own. The cuts have not been matched
-  against the deployed chunker (row S1, the first item above). A reset in
-  mid-traffic invalidates the index in memory, which software must clear or
-  rebuild before enabling the block again (row S3). The tests follow that rule
-  and so cannot show the fault.
+- Review row S1 (the first item above) has no test of its own. Rows L4 and
+  L6 are covered weakly. The assertions of row L4 hold, but the bound of 18
+  probes in READ is not measured, and the owner table of row L6 is written at
+  every AR before any R beat, so no legal AXI traffic can show it left
+  unreset.
+- Some cases are reached only by chance or not at all in the tests. The
+  32-bit carry into a counter's high word and the 64-bit wrap cannot be
+  reached in simulation, because no counter can be preloaded. Resets are aimed
+  at read and write bursts, record back-pressure, APB phases and a stalled
+  input beat, but not at a Gear table load, the gap between a write address
+  and its first data beat, a window with only write responses open, or a link
+  write. The design never presented a W beat ahead of its AW, so the bench
+  memory's acceptance of that order is unexercised. Chains of different home
+  buckets that share a bucket, reserved control-word bits set by software and
+  BUCKETS above 24 are not tested. Sparse and zero TKEEP beats are not sent to
+  a stream in the drop state around ABORT and RELEASE.
+- A hash that restarted at a cut or at an instance start could not be seen at
+  the ports, because MIN_SIZE of at least 2048 keeps the 64-byte window inside
+  the chunk. The loop's unit bench compares the hash itself with the model.
 - `make sweep` has run seeds 2 to 14 of its default 2 to 20, and
   `final_lengths` and `second_pass` on seeds 2 to 6 only.
 - The CI time has not been measured on an idle machine. `.ci/run` took
