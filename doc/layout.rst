@@ -328,7 +328,8 @@ Results
 -------
 
 The RTL of release 1.0 is that of commit e7f0f2d, and the runs of that commit
-were made on a clone of it. The loop runs are from commit 4268c66, whose loop
+were made on a clone of it. Commits 930ab54 and 1587913 have the same RTL and
+differ from e7f0f2d in documents, verification scripts and ``syn/pnr``. The loop runs are from commit 4268c66, whose loop
 (``sd_loop``, its stages and byte steps, ``sd_ram_1p``) is the same at
 e7f0f2d, and the checkouts 812794a and 32696ff differ from 4268c66 only under
 ``syn/pnr``. The runs at 57ce9ea and 7323da8 contain an earlier index and
@@ -408,6 +409,39 @@ builds at a load of 5 to 25, so it is an upper bound.
      - -
      - 55
      - stopped at 70% of detailed routing, killed for memory (see below)
+   * - ``front``, second attempt
+     - e7f0f2d
+     - 25,725
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - stopped in detailed routing, not finished
+   * - ``front``, third attempt
+     - 930ab54
+     - 25,725
+     - 224.6
+     - 47.7
+     - 771.6
+     - -2.1
+     - 0
+     - 0
+     - 141
+     - fail, BC hold (see below)
+   * - ``sha_bank``
+     - 930ab54
+     - 40,522
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     -
+     - stopped in detailed routing at 14.1 GB, 5,443 violations open (see below)
    * - ``index_free``
      - e7f0f2d
      - 7,378
@@ -559,7 +593,30 @@ repair keeps headroom at the macro pins. Setup has 234 ps of margin at WC.
 The first ``front`` attempt reached 70% of detailed routing, with 2,424
 violations still open, when the machine ran out of memory and the kernel
 stopped its router. The second ``index_rd`` attempt was routing beside it at
-17.6 GB. The second ``front`` attempt ran beside small runs only.
+17.6 GB. The second ``front`` attempt was stopped in detailed routing before
+it finished.
+
+The third ``front`` attempt routed without DRC violations and passes setup at
+both corners (224.6 ps at WC), but misses hold at BC by 2.1 ps, in the same way
+as ``loop_gear``. The failing path runs from the issue scheduler's data
+register (``u_issue.iss_data[53]``) into a write data pin of the context's
+history macro (``fakeregfile_128x64``). The clock reaches the macro 8.9 ps after
+the launching register, and the macro asks for 50 ps of hold at every corner,
+while the register's clock-to-output delay is only 51 ps at BC. Hold repair
+fixed the path against the global-routing estimates, and the extracted wires
+left it 2.1 ps short. Its detailed routing took 99 minutes and peaked at 9.4
+GB, beside the ``sha_bank`` run. This is the third attempt at ``front`` and
+the miss is listed with its figure. The change we would make for a fourth is
+the one given for ``loop_gear``.
+
+The ``sha_bank`` run (two engines and four slots) placed, passed CTS and global
+routing with 358.4 ps of WC setup slack on the global-routing estimates, and
+entered detailed routing. There it peaked at 14.1 GB, more than any other run,
+and after its first pass and 60% of the second it still had 5,443 violations
+open. We stopped it there, because its remaining passes would not have ended
+in the time we had, and at 14.1 GB it could not run beside a second layout and
+CI. It is a miss after one attempt at these sizes. A second attempt would run
+alone on the machine, or at one engine and two slots.
 
 The ``index_match``, ``index_rd``, ``index_wr`` and ``index_post`` attempts
 laid out the index sub-modules alone, with the index's internal buses as
@@ -580,12 +637,13 @@ which has not been done.
 Not run
 -------
 
-The runs ``sha_bank`` (40,522 cells, two engines and four slots), ``builder``
-(32,384), ``record`` (26,435 at 8 tags) and ``staging`` (45,665, over the limit
-of a run) have not been made at the release sources, and the four index harness
-runs are newer than the results above. On the shared machine a run of 25,000
-cells took over an hour, and the detailed routing of ``front`` needed 8.5 GB,
-so we ran two at a time and gave the time to the runs listed above. Their cell
+The runs ``builder`` (32,384 cells), ``record`` (26,435 at 8 tags) and
+``staging`` (45,665, over the limit of a run) have not been made at the release
+sources, nor have ``index_match_harness``, ``index_rd_harness`` and
+``index_wr_harness``. On the shared machine a run of 25,000 cells took over two
+hours with the other runs beside it, and detailed routing needed 9.4 GB for
+``front`` and 14.1 GB for ``sha_bank``, so at most two runs fit at a time and
+we gave the time to the runs listed above. Their cell
 counts in the partition table come from the flow's synthesis step alone (the
 ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every
 reduced size elaborates and synthesizes, but nothing past synthesis has been
@@ -594,6 +652,3 @@ netlist of one ``sd_sha_engine`` has a worst setup slack of +922 ps at WC
 before placement, with ideal clocks and no wires, and the whole design has
 +230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before placement
 (``make synth``).
-
-A second ``front`` attempt at the release sources was still in detailed
-routing when these results were taken.
