@@ -106,11 +106,12 @@ every unit.
 
 ## Release
 
-The RTL of release 1.0 is frozen at commit e7f0f2d. Its ID register (0x000)
-reads 0x53441000 in the Rabin build and 0x53441001 in the Gear build. Later
-commits change only documents and verification scripts. Release 1.0 is still
-in sign-off, because the layout runs named under Known issues have not been
-made.
+This is release 1.0. Its RTL is that of commit e7f0f2d, and later commits
+change only documents, verification and layout scripts. The ID register
+(0x000) reads 0x53441000 in the Rabin build and 0x53441001 in the Gear build.
+The release has every feature of the specification, and no test or run shows
+data corruption or a hang. Its sign-off is not complete: the layout runs and
+checks listed under Known issues were not made or missed their figures.
 
 ## Measured results
 
@@ -150,7 +151,7 @@ rarely leave a digest waiting at the port.
 
 `make synth` maps each whole build to ASAP7 with the stock OpenROAD flow and
 times the netlist with OpenSTA at the slow corner and 575 MHz, before
-placement, on data pins only. `doc/synthesis.rst` gives the paths and the
+placement, on data pins only. Synthesis gives the paths and the
 cells and flops per unit (`make synth-units`).
 
 | Build | Commit | Worst slack | Cells | Flops | RAM macros |
@@ -159,9 +160,10 @@ cells and flops per unit (`make synth-units`).
 | Gear | e7f0f2d | +183.7 ps | 456,803 | 75,821 | 27 |
 
 `make pnr` lays the block out unit by unit with the partition and constraints
-of `doc/layout.rst` and checks every run at the WC and BC corners. Slack is in
+of Layout and checks every run at the WC and BC corners. Slack is in
 picoseconds. A run at 4268c66 is listed where the RTL it contains is the same
-at e7f0f2d.
+at e7f0f2d. Runs made from a later checkout name it in parentheses; its RTL is
+that of e7f0f2d.
 
 | Run | RTL at | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -171,10 +173,9 @@ at e7f0f2d.
 | `index_probe` | e7f0f2d | 1,921 | 768.5 | 87.0 | 917.7 | 8.7 | 0 | 0 | pass |
 | `index_wb` | e7f0f2d | 1,472 | 774.9 | 80.8 | 978.6 | 8.2 | 0 | 0 | pass |
 | `regs` | e7f0f2d | 7,436 | 550.3 | 84.0 | 817.7 | 24.8 | 0 | 0 | pass |
-| `front` | e7f0f2d | 25,725 | | | | | | | stopped in routing, killed for memory |
-| `index_rd` | e7f0f2d | 14,692 | | | | | | | stopped in routing at 17.9 GB (second attempt) |
-| `index_match` | e7f0f2d | 16,731 | | | | | | | I/O placement refused (8,882 pins) |
-
+| `front` | e7f0f2d (930ab54) | 25,725 | 224.6 | 47.7 | 771.6 | -2.1 | 0 | 0 | fail, BC hold (third attempt) |
+| `sha_bank` | e7f0f2d (930ab54) | 40,522 | | | | | | | stopped in detailed routing at 14.1 GB |
+INDEX_POST_ROW
 `make netlist` checks the synthesized netlists of commit e7f0f2d. Started
 from X in Icarus with the platform's cell models, each build's whole netlist
 leaves reset with every control output known in each of the 600 cycles after
@@ -205,25 +206,32 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
 - Reads in flight reach 16 only while write-back keeps up. If every lookup
   spills, a write-back entry holds each miss for two serial writes and reads
   fall to about 8 at 300 cycles of memory latency (Design review, row L2).
-- Layout is incomplete. At the release sources the runs `sha_bank`,
-  `builder`, `record` and `staging` have not been made, and `front` has
-  not finished (`doc/layout.rst`, Not run). On the shared machine
-  a run of 25,000 cells took over an hour and 8.5 GB, so two ran at a time. The
-  `staging` run is 45,665 cells even at 8 tags and 2 slots, above the
+- Layout is incomplete. At the release sources the runs `builder`, `record`,
+  `staging`, `index_match_harness`, `index_rd_harness` and `index_wr_harness`
+  have not been made (Layout, section Not run). `sha_bank` (two engines and
+  four slots) passed CTS and global routing with 358.4 ps of WC setup slack on
+  the routing estimates, and was stopped in detailed routing at 14.1 GB with
+  5,443 violations open, after one attempt. On the shared machine a run of
+  25,000 cells took over two hours and 9.4 GB, so at most two ran at a time.
+  The `staging` run is 45,665 cells even at 8 tags and 2 slots, above the
   40,000-cell limit of a run, because the block builder does not shrink. The
   `sd_index` and `sd_top` glue is laid out only within the whole block.
-- The index sub-modules carry their wide internal buses as ports, so they
-  cannot be laid out alone at the partition's utilization: `index_match` has
-  8,882 I/O pins, `index_rd` 7,549, `index_wr` 6,759 and `index_post` 3,583,
-  and the I/O placer refuses them at 40% (PPL-0024). With the die enlarged for
-  its pins (4% utilization), `index_rd` needed 17.9 GB in detailed routing and
-  was stopped at 30% of it. That is two attempts at `index_rd`, and the index
-  needs another partition (for example the whole index at reduced sizes, once
-  its entry numbers no longer follow the AXI ID width).
-- The Gear boundary loop misses hold at the BC corner by 1.6 ps after two
-  layout attempts (`make pnr`, run `loop_gear`). The path runs from a stage
-  register into an address pin of a Gear table macro whose clock arrives about
-  94 ps late. Setup has 234 ps of margin.
+- The index sub-modules carry their wide internal buses as ports, and alone
+  they cannot be laid out at the partition's utilization (`index_rd` and
+  `index_post` failed twice that way). They are now laid out in harnesses that
+  drive and capture those buses with flops, at 191 to 466 pins and 13,111 to
+  30,954 cells. The harness timing on those buses is flop to flop inside one
+  die, not held to the 20% port budget of the other runs, so the paths between
+  the sub-modules are timed only in `make synth`.
+INDEX_POST_ITEM- Two layout runs miss hold at the BC corner by a few picoseconds at a RAM
+  macro pin, which asks for 50 ps of hold at every corner. `loop_gear` misses
+  by 1.6 ps after two attempts, on a path from a stage register into an
+  address pin of a Gear table macro whose clock arrives about 94 ps late.
+  `front` misses by 2.1 ps after three attempts, on a path from the issue
+  scheduler's data register into a write data pin of the context's history
+  macro. Setup has 234 ps and 225 ps of margin at WC. Hold repair met both
+  paths on the global-routing estimates, and a further attempt would give it
+  headroom with `HOLD_SLACK_MARGIN`.
 - The Gear netlist has had the reset check only. Its top-level test was
   started, and its Verilator build was stopped after 47 minutes at 5.7 GB to
   keep memory for two layout runs in detailed routing.
