@@ -552,4 +552,8 @@ sources of commit 1fb3697 (the RTL of release 1.0). That is 28 tests on both
 builds at 13 seeds, or 728 runs, and all 728 passed. The default seeds 15 to 20
 were not run. With two simulations at a time the runs took about 110 minutes on
 the shared 8-core machine. ``final_lengths`` and ``second_pass`` also passed on
-seeds 2 to 6 on both builds, in 20 runs of ``make sweep`` on the same sources.
+seeds 2 to 6 on both builds, in 20 runs of ``make sweep`` on the same sources. The
+eighteen tests added to ``SWEEP_TESTS`` since (the chunk boundary, control
+edge, index memory and TKEEP tests) were run on seeds 1 to 3 at least when
+they were written (the memory tests on 1 to 9), and not yet under ``make
+sweep``.

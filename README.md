@@ -93,12 +93,12 @@ Logs go to `build/logs` and verdicts to `build/results` (`BUILD=<dir>` moves
 the whole build), and `dv/bin/summary.sh` counts the verdicts there. A second
 run compiles only what changed and runs every test again.
 
-`make test` builds 12 simulators and runs 129 tests. Run it in parallel with
-`make -j4 JOBS=2 test`, where `JOBS` is the compile jobs of each Verilator
-build (every core by default). On an 8-core machine shared at a load of about
-20, that took 44 minutes, of which each sd_top build took 18, and a serial run
-had finished 57 tests after 30 minutes. A single top-level test spends most of
-its first run building sd_top.
+`make test` builds 12 simulators and runs TEST_COUNT tests. Run it in parallel
+with `make -j4 JOBS=2 test`, where `JOBS` is the compile jobs of each Verilator
+build (every core by default). At commit 5b59fb8, with 129 tests, that took 44
+minutes on an 8-core machine shared at a load of about 20, of which each sd_top
+build took 18. A single top-level test spends most of its first run building
+sd_top.
 
 The sign-off targets stop at once with a message when `FLOW_HOME` is not set.
 CI runs `.ci/run`: lint, elab, test, formal, coverage and the mutant shares of
