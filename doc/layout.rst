@@ -442,6 +442,17 @@ builds at a load of 5 to 25, so it is an upper bound.
      - -
      -
      - stopped in detailed routing at 14.1 GB, 5,443 violations open (see below)
+   * - ``index_post_harness``
+     - 1587913
+     - 13,111
+     - 194.5
+     - 50.6
+     - 932.7
+     - 23.6
+     - 0
+     - 0
+     - 65
+     - pass
    * - ``index_free``
      - e7f0f2d
      - 7,378
@@ -608,6 +619,11 @@ left it 2.1 ps short. Its detailed routing took 99 minutes and peaked at 9.4
 GB, beside the ``sha_bank`` run. This is the third attempt at ``front`` and
 the miss is listed with its figure. The change we would make for a fourth is
 the one given for ``loop_gear``.
+
+``index_post_harness`` is the first index sub-module with its internal buses
+that passes layout. Its worst WC setup path ends at the output port
+``post_grant[39]``, and its worst hold path at BC is a link of the load shift
+register (23.6 ps), so the chain needed no more than ordinary hold repair.
 
 The ``sha_bank`` run (two engines and four slots) placed, passed CTS and global
 routing with 358.4 ps of WC setup slack on the global-routing estimates, and

@@ -93,7 +93,7 @@ Logs go to `build/logs` and verdicts to `build/results` (`BUILD=<dir>` moves
 the whole build), and `dv/bin/summary.sh` counts the verdicts there. A second
 run compiles only what changed and runs every test again.
 
-`make test` builds 12 simulators and runs TEST_COUNT tests. Run it in parallel
+`make test` builds 12 simulators and runs 165 tests. Run it in parallel
 with `make -j4 JOBS=2 test`, where `JOBS` is the compile jobs of each Verilator
 build (every core by default). At commit 5b59fb8, with 129 tests, that took 44
 minutes on an 8-core machine shared at a load of about 20, of which each sd_top
@@ -120,15 +120,15 @@ it and the commit it was measured at. The simulation figures are from seed 1.
 
 | Figure | Target | Rabin | Gear | Measured by | Commit |
 | --- | --- | --- | --- | --- | --- |
-| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.984 | 7.984 | `make top_rabin_perf16`, `make top_gear_perf16` | 5b59fb8 |
-| single stream, bytes per cycle | at least 0.48 | 0.746 | 0.756 | `make top_rabin_perf1`, `make top_gear_perf1` | 5b59fb8 |
-| latency, block with the last byte to the last beat of its record, first-bucket hits, 200-cycle memory, one stream, worst cycles | at most 600 | 492 | 492 | `make top_rabin_latency`, `make top_gear_latency` | 5b59fb8 |
-| same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 379.2 | 492, 377.5 | `make top_rabin_latency_load`, `make top_gear_latency_load` | 5b59fb8 |
-| mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.993) | 16.0 (15.993) | `make top_rabin_inflight`, `make top_gear_inflight` | 5b59fb8 |
-| same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | 5b59fb8 |
-| SHA-256 cycles per block, back to back in one slot | 130 (budget of the microarchitecture) | 130 (1.00 block per 130 cycles) | | `make unit-sha` | 5b59fb8 |
-| line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.9% lines, 99.1% branches | 99.8% lines, 98.7% branches | `make coverage` | c06ad5f |
-| same, all runs together | at least 90% | 100.0% lines, 99.6% branches | | `make coverage` | c06ad5f |
+| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.977 | 7.980 | `make top_rabin_perf16`, `make top_gear_perf16` | e42c230 |
+| single stream, bytes per cycle | at least 0.48 | 0.751 | 0.687 | `make top_rabin_perf1`, `make top_gear_perf1` | e42c230 |
+| latency, block with the last byte to the last beat of its record, first-bucket hits, 200-cycle memory, one stream, worst cycles | at most 600 | 492 | 492 | `make top_rabin_latency`, `make top_gear_latency` | e42c230 |
+| same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 377.9 | 495, 381.8 | `make top_rabin_latency_load`, `make top_gear_latency_load` | e42c230 |
+| mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.992) | 16.0 (15.996) | `make top_rabin_inflight`, `make top_gear_inflight` | e42c230 |
+| same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | e42c230 |
+| SHA-256 cycles per block, back to back in one slot | 130 (budget of the microarchitecture) | 130 (1.00 block per 130 cycles) | | `make unit-sha` | e42c230 |
+| line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.7% lines (521 of 528), 98.8% branches (744 of 753) | 100.0% lines (522 of 522), 99.1% branches (736 of 743) | `make coverage` | e42c230 |
+| same, all runs together | at least 90% | 100.0% lines (531 of 531), 99.6% branches (754 of 757) | | `make coverage` | e42c230 |
 
 Throughput counts kept input bytes over a steady window of 200,000 cycles
 with every record checked. A bucket read counts from the cycle its ARVALID
@@ -142,10 +142,11 @@ rarely leave a digest waiting at the port.
 
 | Check | Result | Make target | Commit |
 | --- | --- | --- | --- |
-| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares) | pass, 3,125 s beside two layout runs, 8,305 s of CPU | `.ci/run` | 5b59fb8 |
-| test | 129 passed, 0 failed | `make test` | 5b59fb8 |
-| formal | 11 proofs passed | `make formal` | 5b59fb8 |
+| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares) | pass, 3,300 s on five cores beside layout runs, 10,870 s of CPU | `.ci/run` | e42c230 |
+| test | 165 passed, 0 failed | `make test` | e42c230 |
+| formal | 11 proofs passed | `make formal` | e42c230 |
 | planted faults, whole table | 29 killed, 1 waived (m03) | `make mutants` | c06ad5f |
+| planted faults, CI shares | 29 killed (m03, waived, is not in the shares) | `.ci/run` | e42c230 |
 | Murphi models of the index protocol | 6 model runs and 5 counterexample runs as expected, under five minutes of CPU per thread each | `make model` | 13bcd1d |
 | seed sweep, 28 random tests on seeds 2 to 14 and 2 more on seeds 2 to 6, both builds | 748 runs passed | `make sweep` | 1fb3697 |
 
@@ -175,7 +176,8 @@ that of e7f0f2d.
 | `regs` | e7f0f2d | 7,436 | 550.3 | 84.0 | 817.7 | 24.8 | 0 | 0 | pass |
 | `front` | e7f0f2d (930ab54) | 25,725 | 224.6 | 47.7 | 771.6 | -2.1 | 0 | 0 | fail, BC hold (third attempt) |
 | `sha_bank` | e7f0f2d (930ab54) | 40,522 | | | | | | | stopped in detailed routing at 14.1 GB |
-INDEX_POST_ROW
+| `index_post_harness` | e7f0f2d (1587913) | 13,111 | 194.5 | 50.6 | 932.7 | 23.6 | 0 | 0 | pass |
+
 `make netlist` checks the synthesized netlists of commit e7f0f2d. Started
 from X in Icarus with the platform's cell models, each build's whole netlist
 leaves reset with every control output known in each of the 600 cycles after
@@ -222,8 +224,9 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   drive and capture those buses with flops, at 191 to 466 pins and 13,111 to
   30,954 cells. The harness timing on those buses is flop to flop inside one
   die, not held to the 20% port budget of the other runs, so the paths between
-  the sub-modules are timed only in `make synth`.
-INDEX_POST_ITEM- Two layout runs miss hold at the BC corner by a few picoseconds at a RAM
+  the sub-modules are timed only in `make synth`. Of the four harness runs only `index_post_harness` has been
+  laid out, and it passes.
+- Two layout runs miss hold at the BC corner by a few picoseconds at a RAM
   macro pin, which asks for 50 ps of hold at every corner. `loop_gear` misses
   by 1.6 ps after two attempts, on a path from a stage register into an
   address pin of a Gear table macro whose clock arrives about 94 ps late.
@@ -268,9 +271,11 @@ INDEX_POST_ITEM- Two layout runs miss hold at the BC corner by a few picoseconds
 - A hash that restarted at a cut or at an instance start could not be seen at
   the ports, because MIN_SIZE of at least 2048 keeps the 64-byte window inside
   the chunk. The loop's unit bench compares the hash itself with the model.
-- `make sweep` has run seeds 2 to 14 of its default 2 to 20, and
-  `final_lengths` and `second_pass` on seeds 2 to 6 only.
-- The CI time has not been measured on an idle machine. `.ci/run` took
-  3,125 s with two layout runs beside it. Its 8,305 s of CPU come to 17
-  minutes on 8 cores, and the longest chains of jobs of its stages add up to
-  about 23 minutes, which is the expected idle time.
+- `make sweep` has run seeds 2 to 14 of its default 2 to 20 on 28 tests, and
+  `final_lengths` and `second_pass` on seeds 2 to 6 only. The 18 tests added to
+  the sweep later ran on seeds 1 to 3 or more when they were written, and not
+  under `make sweep`.
+- The CI time has not been measured on an idle machine. At e42c230 `.ci/run`
+  took 3,300 s on five of the eight cores, beside one or two layout runs (test
+  1,602 s, coverage 815 s, mutants 732 s). Its 10,870 s of CPU come to 23
+  minutes on 8 cores, so the aim of half an hour is likely but not shown.
