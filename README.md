@@ -116,7 +116,10 @@ checks listed under Known issues were not made or missed their figures.
 ## Measured results
 
 Targets are the required figures of the block. Each figure names the make target that measured
-it and the commit it was measured at. The simulation figures are from seed 1.
+it and the commit it was measured at. The simulation figures are from seed 1. They differ
+from those measured at 5b59fb8 (0.756 bytes per cycle for one Gear stream
+there), although the RTL is the same, because the testbench changes since then
+alter the random stimulus of seed 1.
 
 | Figure | Target | Rabin | Gear | Measured by | Commit |
 | --- | --- | --- | --- | --- | --- |
