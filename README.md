@@ -240,7 +240,9 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   headroom with `HOLD_SLACK_MARGIN`.
 - The Gear netlist has had the reset check only. Its top-level test was
   started, and its Verilator build was stopped after 47 minutes at 5.7 GB to
-  keep memory for two layout runs in detailed routing.
+  keep memory for two layout runs in detailed routing. For the same reason the
+  Gear build's cells per unit (`make synth-units`) are still those of 4268c66,
+  before the index read ID pool and the record locator RAM (Synthesis).
 - The platform's flop models do not simulate correctly in Verilator 5.052,
   which runs their sequential UDP tables with blocking assignments, so
   `netlist_rabin_sd_loop_single_random` fails and is listed, while every
