@@ -86,7 +86,8 @@ test-model: $(BUILD)/model/sd_model_selftest
 
 -include $(wildcard dv/unit/*/unit.mk)
 -include $(wildcard dv/tests/*.mk)
--include $(wildcard dv/delta/*.mk)
+-include $(sort $(wildcard dv/delta/*.mk))
+-include $(sort $(wildcard dv/delta/unit/*/unit.mk))
 -include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
