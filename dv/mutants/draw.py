@@ -31,6 +31,20 @@ UNITS = [
     ("regs", ["rtl/record/sd_regs.v", "rtl/record/sd_regs_counter.v"],
      {"rabin": "unit-regs-rabin", "gear": "unit-regs-gear"}),
 ]
+# The delta engine has a table of its own. Its units other than the match unit
+# have no bench of their own, so their mutants run the top-level suite.
+DELTA_TABLE = "dv/mutants/delta_mutants.tsv"
+DELTA_UNITS = [
+    ("delta_ingress", ["rtl/delta/sd_delta_ingress.v"], {"rabin": "delta-suite"}),
+    ("delta_anchor", ["rtl/delta/sd_delta_anchor.v"], {"rabin": "delta-suite"}),
+    ("delta_sketch", ["rtl/delta/sd_delta_sketch.v"], {"rabin": "delta-suite"}),
+    ("delta_table", ["rtl/delta/sd_delta_table.v"], {"rabin": "delta-suite"}),
+    ("delta_store", ["rtl/delta/sd_delta_store.v"], {"rabin": "delta-suite"}),
+    ("delta_match", ["rtl/delta/sd_delta_match.v"], {"rabin": "unit-delta-match"}),
+    ("delta_emit", ["rtl/delta/sd_delta_emit.v"], {"rabin": "delta-suite"}),
+    ("delta_result", ["rtl/delta/sd_delta_result.v"], {"rabin": "delta-suite"}),
+    ("delta_regs", ["rtl/delta/sd_delta_regs.v"], {"rabin": "delta-suite"}),
+]
 ONLY_BUILD = {"rtl/loop/sd_rabin_step.v": "rabin", "rtl/loop/sd_gear_step.v": "gear"}
 
 SKIP_FIRST = {
@@ -382,18 +396,20 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--work", default=os.path.join(os.environ.get("BUILD", "build"), "mutants"))
     parser.add_argument("--dry-run", action="store_true")
+    parser.add_argument("--block", choices=("top", "delta"), default="top")
     args = parser.parse_args()
+    table_path, units = (TABLE, UNITS) if args.block == "top" else (DELTA_TABLE, DELTA_UNITS)
     os.makedirs(args.work, exist_ok=True)
 
     rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as table:
+    if os.path.exists(table_path):
+        with open(table_path) as table:
             rows = [line.rstrip("\n").split("\t") for line in table][1:]
     taken = {(row[3], re.sub(r"\s+", "", row[7])) for row in rows}
 
     pool = {"control": [], "data": []}
     info = {}
-    for unit, files, tests in UNITS:
+    for unit, files, tests in units:
         for path in files:
             for number, text, build, found, control in candidates(path):
                 if (path, re.sub(r"\s+", "", text)) in taken:
@@ -404,6 +420,7 @@ def main():
                 pool["control" if control else "data"].append(key)
     print(f"pool: {len(pool['control'])} control lines, {len(pool['data'])} data lines")
 
+    prefix = "m" if args.block == "top" else "d"
     next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
     added = []
     for klass, count in (("control", args.count - args.count // 2), ("data", args.count // 2)):
@@ -413,20 +430,20 @@ def main():
             pick = int(shuf(choices, 1, f"stord-mutants-{args.seed}-{key}", args.work)[0])
             operator, new = found[pick]
             path, number = key.split(":")
-            added.append([f"m{next_id:02d}", unit, klass, path, number, operator, test, text, new])
+            added.append([f"{prefix}{next_id:02d}", unit, klass, path, number, operator, test, text, new])
             next_id += 1
 
     for row in added:
         print("\t".join(row))
     if args.dry_run:
         return
-    write_header = not os.path.exists(TABLE)
-    with open(TABLE, "a") as table:
+    write_header = not os.path.exists(table_path)
+    with open(table_path, "a") as table:
         if write_header:
             table.write("\t".join(COLUMNS) + "\n")
         for row in added:
             table.write("\t".join(row) + "\n")
-    print(f"{len(added)} rows added to {TABLE}")
+    print(f"{len(added)} rows added to {table_path}")
 
 
 if __name__ == "__main__":
