@@ -35,6 +35,7 @@ help:
 	@echo "make -j4 JOBS=2 test  the same in parallel, two compile jobs per build"
 	@echo "make lint | elab | perf | formal | coverage | mutants | model"
 	@echo "make synth | synth-units | pnr | netlist   sign-off, need FLOW_HOME"
+	@echo "make synth-delta | synth-units-delta   the delta engine alone, need FLOW_HOME"
 	@echo "make clean         remove $(BUILD)"
 	@echo "options: BUILD=<dir> (now $(BUILD)), JOBS=<n> (now $(JOBS)), TOP_SEED=<n>"
 	@echo "unit tests: $(UNIT_TESTS)" | fold -s -w 80
@@ -57,6 +58,10 @@ lint:
 	  echo "lint: slang $$b"; \
 	  $(SLANG) $(LINT_SLANG) -Werror -f rtl/sd_$$b.f --top sd_top; \
 	done
+	@echo "lint: verilator delta"
+	@$(VERILATOR) $(LINT_VERILATOR) -f rtl/sd_delta.f --top-module sd_delta
+	@echo "lint: slang delta"
+	@$(SLANG) $(LINT_SLANG) -Werror -f rtl/sd_delta.f --top sd_delta
 	@for top in $(LINT_HARNESSES); do \
 	  echo "lint: layout harness $$top"; \
 	  $(VERILATOR) $(LINT_VERILATOR) -f rtl/sd_rabin.f syn/pnr/*.v --top-module $$top; \
@@ -71,6 +76,9 @@ elab:
 	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -f rtl/sd_$$b.f --top sd_top; script syn/elab.ys" \
 	    || { echo "elab: $$b FAILED"; exit 1; }; \
 	done
+	@echo "elab: delta"
+	@$(YOSYS) -q -l $(BUILD)/elab/delta.log -p "read_slang -f rtl/sd_delta.f --top sd_delta; script syn/elab.ys" \
+	  || { echo "elab: delta FAILED"; exit 1; }
 
 # The top-level builds are the longest jobs, so make starts them first.
 test: test-top test-unit test-model
@@ -110,6 +118,14 @@ synth-units:
 	@status=0; for b in $(SD_BUILD); do \
 	  bash syn/synth.sh $(BUILD)/synth_units/$$b $$b units || status=1; \
 	done; exit $$status
+
+# the delta engine, a block of its own
+.PHONY: synth-delta synth-units-delta
+synth-delta:
+	bash syn/synth.sh $(BUILD)/synth/delta delta flat
+
+synth-units-delta:
+	bash syn/synth.sh $(BUILD)/synth_units/delta delta units
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi $(JOBS)

@@ -1,7 +1,7 @@
-# OpenROAD flow configuration for sd_top on ASAP7
+# OpenROAD flow configuration for sd_top and sd_delta on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = sd_top
-export DESIGN_NICKNAME = sd_top_$(SD_BUILD)
+export DESIGN_NAME = $(or $(SD_TOP),sd_top)
+export DESIGN_NICKNAME = $(or $(SD_NICKNAME),sd_top_$(SD_BUILD))
 
 export VERILOG_FILES = $(shell cat $(SD_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(SD_ROOT)/rtl/include
@@ -17,12 +17,16 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
 	$(PLATFORM_DIR)/lef/fakeram_256x64.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+	$(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+	$(PLATFORM_DIR)/lef/fakeram7_256x34.lef
 export ADDITIONAL_LIBS = $(ASAP7_LIB_DIR)/fakeram_256x128.lib \
 	$(ASAP7_LIB_DIR)/fakeram_256x64.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib \
 	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib \
-	$(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
+	$(ASAP7_LIB_DIR)/fakeregfile_64x64.lib \
+	$(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+	$(ASAP7_LIB_DIR)/fakeram7_256x34.lib
 
 export CORNER = WC
 export CORNERS = WC BC

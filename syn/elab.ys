@@ -1,5 +1,5 @@
 # Structural checks on the elaborated design: no latch, loop or bad net
-hierarchy -check -top sd_top
+hierarchy -check -auto-top
 proc
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 flatten

@@ -3,11 +3,12 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 foreach lib [glob $platform/lib/NLDM/*RVT_SS*nldm*.lib*] {
   read_liberty $lib
 }
-foreach macro {fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64} {
+foreach macro {fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+               fakeram7_256x256 fakeram7_256x34} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 read_verilog $::env(SD_NETLIST)
-link_design sd_top
+link_design [expr {[info exists ::env(SD_TOP)] ? $::env(SD_TOP) : "sd_top"}]
 read_sdc $::env(SD_ROOT)/syn/constraint.sdc
 
 # The reset tree is not built before placement, so recovery and removal

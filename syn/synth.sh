@@ -1,13 +1,17 @@
 #!/usr/bin/env bash
-# Synthesize sd_top for ASAP7 with the stock flow and time it at the slow corner.
-# usage: syn/synth.sh OUTDIR rabin|gear [flat|units]
+# Synthesize sd_top or sd_delta for ASAP7 with the stock flow and time it at the slow corner.
+# usage: syn/synth.sh OUTDIR rabin|gear|delta [flat|units]
 set -euo pipefail
-out=$(realpath -m "${1:?usage: syn/synth.sh OUTDIR rabin|gear [flat|units]}")
+out=$(realpath -m "${1:?usage: syn/synth.sh OUTDIR rabin|gear|delta [flat|units]}")
 build=${2:?build missing}
 mode=${3:-flat}
 root=$(realpath "$(dirname "$0")/..")
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
-case $build in rabin|gear) ;; *) echo "synth: unknown build $build"; exit 1 ;; esac
+case $build in
+  rabin|gear) top=sd_top; nickname=sd_top_$build ;;
+  delta) top=sd_delta; nickname=sd_delta ;;
+  *) echo "synth: unknown build $build"; exit 1 ;;
+esac
 case $mode in flat|units) ;; *) echo "synth: unknown mode $mode"; exit 1 ;; esac
 mkdir -p "$out"
 
@@ -30,7 +34,7 @@ expand() {
 expand < "$root/rtl/sd_$build.f" > "$flist"
 define=SD_BUILD_$(echo "$build" | tr a-z A-Z)
 
-# The units run keeps each unit of sd_top as its own module and times nothing.
+# The units run keeps each unit of the top as its own module and times nothing.
 if [ "$mode" = units ]; then
   export SYNTH_CANONICALIZE_TCL=$root/syn/keep_units.tcl
 fi
@@ -40,21 +44,22 @@ start=$(date +%s)
 make -C "$FLOW_HOME" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" \
   SD_ROOT="$root" SD_FILE_LIST="$flist" SD_BUILD="$build" SD_BUILD_DEFINE="$define" \
+  SD_TOP="$top" SD_NICKNAME="$nickname" \
   WORK_HOME="$out" NUM_CORES="$(nproc)" synth
 minutes=$(( ($(date +%s) - start + 59) / 60 ))
 
-netlist=$out/results/asap7/sd_top_$build/base/1_2_yosys.v
+netlist=$out/results/asap7/$nickname/base/1_2_yosys.v
 [ -s "$netlist" ] || { echo "synth: no netlist produced"; exit 1; }
 summary=$out/summary_${build}_$mode.txt
 
 if [ "$mode" = units ]; then
-  yosys -q -p "read_verilog $netlist; hierarchy -top sd_top; tee -q -o $out/stat_units.json stat -json" \
+  yosys -q -p "read_verilog $netlist; hierarchy -top $top; tee -q -o $out/stat_units.json stat -json" \
     > "$out/stat_units.log" 2>&1 || { echo "synth: stat of the units netlist failed"; exit 1; }
   {
     echo "commit $commit"
     echo "build $build"
     echo "synthesis_minutes $minutes"
-    python3 "$root/syn/units.py" "$out/stat_units.json"
+    python3 "$root/syn/units.py" "$out/stat_units.json" "$top"
   } > "$summary.tmp" || { echo "synth: unit table incomplete"; exit 1; }
   mv "$summary.tmp" "$summary"
   cat "$summary"
@@ -62,7 +67,7 @@ if [ "$mode" = units ]; then
 fi
 
 report=$out/sta_$build.txt
-SD_NETLIST=$netlist SD_ROOT=$root sta -no_splash -exit "$root/syn/sta.tcl" > "$report" 2>&1 \
+SD_NETLIST=$netlist SD_ROOT=$root SD_TOP=$top sta -no_splash -exit "$root/syn/sta.tcl" > "$report" 2>&1 \
   || { echo "synth: sta failed, see $report"; exit 1; }
 
 # every figure must be found, or the run fails

@@ -4,7 +4,7 @@ import json
 import re
 import sys
 
-GROUPS = [
+GROUPS_TOP = [
     ("ingress", ["sd_ingress"]),
     ("issue and context", ["sd_issue", "sd_context"]),
     ("loop", ["sd_loop"]),
@@ -13,6 +13,17 @@ GROUPS = [
     ("index", ["sd_index"]),
     ("record", ["sd_record"]),
     ("registers", ["sd_regs"]),
+]
+GROUPS_DELTA = [
+    ("ingress", ["sd_delta_ingress"]),
+    ("anchor", ["sd_delta_anchor"]),
+    ("sketch", ["sd_delta_sketch"]),
+    ("anchor table", ["sd_delta_table"]),
+    ("store", ["sd_delta_store"]),
+    ("match", ["sd_delta_match"]),
+    ("emit", ["sd_delta_emit"]),
+    ("result", ["sd_delta_result"]),
+    ("registers", ["sd_delta_regs"]),
 ]
 
 
@@ -47,12 +58,14 @@ def main():
     for name in modules:
         by_base.setdefault(base_name(name), []).append(name)
 
-    top = [name for name in modules if base_name(name) == "sd_top"]
+    top_name = sys.argv[2] if len(sys.argv) > 2 else "sd_top"
+    groups = GROUPS_DELTA if top_name == "sd_delta" else GROUPS_TOP
+    top = [name for name in modules if base_name(name) == top_name]
     if len(top) != 1:
-        sys.exit("units: no single sd_top module")
+        sys.exit(f"units: no single {top_name} module")
     unit_names = set()
     rows = []
-    for label, bases in GROUPS:
+    for label, bases in groups:
         totals = [0, 0, 0]
         for base in bases:
             names = by_base.get(base, [])
@@ -63,7 +76,7 @@ def main():
                 totals[i] += value
         rows.append((label, totals))
 
-    # what is left in sd_top after the units are taken out
+    # what is left in the top after the units are taken out
     glue = [0, 0, 0]
     for cell_type, number in modules[top[0]]["num_cells_by_type"].items():
         if cell_type in unit_names:
