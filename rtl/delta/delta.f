@@ -5,5 +5,7 @@ rtl/delta/sd_delta_table.v
 rtl/delta/sd_delta_store.v
 rtl/delta/sd_delta_match.v
 rtl/delta/sd_delta_emit.v
+rtl/delta/sd_delta_result_fifo.v
 rtl/delta/sd_delta_result.v
+rtl/delta/sd_delta_regs_counter.v
 rtl/delta/sd_delta_regs.v
