@@ -1,4 +1,23 @@
-// Delta engine reference model imports
+// Delta engine reference model imports (C in dv/delta/model/sd_delta_model_dpi.c,
+// linked from $(BUILD)/delta_model/libsd_delta_model.a of dv/delta/model.mk)
+//
+// sd_dm_reset     forget every job and the open part; jobs count from 0 again
+// sd_dm_config    ANCHOR_MASK (bits 7:0) and DELTA_LIMIT (bits 16:0) for the
+//                 jobs that end from now on (reset values 0x0F and 0x1FFFF)
+// sd_dm_beat      one beat accepted on s_axis; a target part's TLAST completes
+//                 a job, whose record and delta are then ready
+// sd_dm_jobs      jobs completed since sd_dm_reset
+// sd_dm_tag       job tag (the target's TID)
+// sd_dm_record    record beat 0 to 7 as m_axis_result_tdata
+// sd_dm_has_delta 1 for a delta job (HAS_BASE), which sends a delta
+// sd_dm_delta_len delta bytes sent (DELTA_LEN), sd_dm_delta_byte byte index of
+//                 them (-1 out of range)
+// sd_dm_seen_*    collect the delta bytes the bench saw for the job;
+//                 sd_dm_seen_decode returns 1 when they decode against the
+//                 job's base, without a format error, to the job's target (its
+//                 first 65,536 bytes) or, when the model's record has
+//                 OVER_LIMIT, to a prefix of it; 0 otherwise, reason on stderr
+// sd_dm_free      release the job's bytes; tag and record stay readable
 import "DPI-C" function void sd_dm_reset();
 import "DPI-C" function void sd_dm_config(input int anchor_mask, input int delta_limit);
 import "DPI-C" function void sd_dm_beat(input int tuser, input int tid, input longint unsigned tdata,
