@@ -4,6 +4,10 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 typedef struct {
   uint32_t copies;
   uint32_t inserts;
@@ -61,5 +65,9 @@ uint32_t sd_dm_window_hash(const uint8_t *window16);
 
 /* CRC-64/XZ of len bytes */
 uint64_t sd_dm_crc64_xz(const uint8_t *data, int len);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif
