@@ -101,6 +101,9 @@ void sd_dm_reset(void)
     part_count = 0;
     base_parts = 0;
     base_count = 0;
+    /* the registers' reset values, as a reset of the block gives them */
+    anchor_mask = 0x0F;
+    delta_limit = 0x1FFFF;
 }
 
 void sd_dm_config(int mask, int limit)

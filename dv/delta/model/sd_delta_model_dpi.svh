@@ -1,9 +1,12 @@
 // Delta engine reference model imports (C in dv/delta/model/sd_delta_model_dpi.c,
 // linked from $(BUILD)/delta_model/libsd_delta_model.a of dv/delta/model.mk)
 //
-// sd_dm_reset     forget every job and the open part; jobs count from 0 again
+// sd_dm_reset     forget every job, the open part and the job's base; jobs
+//                 count from 0 again, and the configuration returns to the
+//                 reset values (ANCHOR_MASK 0x0F, DELTA_LIMIT 0x1FFFF), as a
+//                 reset of the block does: call it at every reset of sd_delta
 // sd_dm_config    ANCHOR_MASK (bits 7:0) and DELTA_LIMIT (bits 16:0) for the
-//                 jobs that end from now on (reset values 0x0F and 0x1FFFF)
+//                 jobs that end from now on
 // sd_dm_beat      one beat accepted on s_axis; a target part's TLAST completes
 //                 a job, whose record and delta are then ready
 // sd_dm_jobs      jobs completed since sd_dm_reset

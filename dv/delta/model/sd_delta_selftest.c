@@ -76,6 +76,10 @@ static uint8_t base_buf[PART_MAX], target_buf[PART_MAX], out_buf[PART_MAX];
 static uint8_t delta_buf[SD_DM_DELTA_MAX], delta_full[SD_DM_DELTA_MAX];
 static sd_dm_ins ins_buf[PART_MAX + 1];
 
+static int random_length(void);
+static void fill_content(uint8_t *p, int n);
+static unsigned random_mask(void);
+
 static int ins_size(const sd_dm_ins *x)
 {
     return x->kind == SD_DM_COPY ? 5 : 2 + (int)x->length;
@@ -207,6 +211,42 @@ static void test_anchor_example(void)
     for (int i = 0; i < n0; i++)
         CHECK(h0[i] == sd_dm_window_hash(b + pos0[i] - 15), "rolled h(%d)", pos0[i]);
     test_end("anchor_example", "anchors 18 49 81 97 105 117 131 141 166 177 193 219, h(18) = 0x2CB0FC40");
+}
+
+/* the anchor rule from the definition, position by position, against the
+ * rolled scan: random parts, lengths past 65,536 and random masks */
+static void test_anchor_rule(void)
+{
+    static uint8_t part[PART_MAX + 300];
+    static int pos[PART_MAX];
+    static uint32_t hash[PART_MAX];
+    long anchors = 0;
+    test_begin();
+    for (int rep = 0; rep < 60; rep++) {
+        int n = rep < 4 ? PART_MAX + 300 - rep * 100 : random_length();
+        unsigned mask = random_mask();
+        fill_content(part, n > PART_MAX ? PART_MAX : n);
+        if (n > PART_MAX)
+            fill_random(part + PART_MAX, n - PART_MAX);
+        int count = sd_dm_anchors(part, n, mask, pos, hash, PART_MAX);
+        int k = 0, last = -1, ok = 1;
+        for (int p = 15; p < n && p < PART_MAX; p++) {
+            uint32_t h = sd_dm_window_hash(part + p - 15);
+            if ((h & mask) != 0 || (last >= 0 && p - last < 8))
+                continue;
+            last = p;
+            if (k >= count || pos[k] != p || hash[k] != h)
+                ok = 0;
+            k++;
+        }
+        CHECK(ok && k == count, "rep %d (n %d mask %02X): %d anchors, want %d", rep, n, mask, count,
+              k);
+        CHECK(count == 0 || pos[count - 1] < PART_MAX, "rep %d: an anchor past 65,535", rep);
+        anchors += count;
+    }
+    char d[100];
+    snprintf(d, sizeof d, "60 parts, %ld anchors, each as the definition gives it", anchors);
+    test_end("anchor_rule", d);
 }
 
 static void test_sketch_example(void)
@@ -713,6 +753,95 @@ static void test_literal_runs(void)
     test_end("literal_flush", fl);
 }
 
+/* The statements of "Matching": a target equal to a base without repeated
+ * windows is one COPY when one of its anchors has an entry that no later base
+ * anchor replaced; one differing byte with a passing candidate before it
+ * gives COPY, INSERT 1, COPY (or COPY and an INSERT of the tail when fewer
+ * than 17 bytes follow it, where no candidate can follow). Random lengths and
+ * positions, the ends included. */
+static void test_statements(void)
+{
+    int identical = 0, substituted = 0, tails = 0;
+    test_begin();
+    for (int rep = 0; rep < 200; rep++) {
+        int n = rep < 10 ? PART_MAX - rep : 16 + rndn(PART_MAX - 15);
+        if (rndn(2))
+            n = 16 + rndn(9000);
+        do
+            fill_random(base_buf, n);
+        while (!no_repeated_window(base_buf, n));
+        memcpy(target_buf, base_buf, (size_t)n);
+        if (true_candidates(base_buf, n, target_buf, n, 0x0F, 0, n) > 0) {
+            int count = sd_dm_instructions(base_buf, n, target_buf, n, 0x0F, ins_buf, 8);
+            CHECK(count == 1 && ins_buf[0].kind == SD_DM_COPY && ins_buf[0].offset == 0 &&
+                      ins_buf[0].length == (uint32_t)n,
+                  "identical, n %d: %d instructions", n, count);
+            identical++;
+        }
+        int x = rndn(4) == 0 ? n - 1 - rndn(20 < n ? 20 : n) : rndn(n);
+        if (x < 0)
+            x = 0;
+        target_buf[x] ^= (uint8_t)(1 + rndn(255));
+        if (true_candidates(base_buf, n, target_buf, n, 0x0F, 0, x) == 0)
+            continue;
+        int count = sd_dm_instructions(base_buf, n, target_buf, n, 0x0F, ins_buf, 8);
+        if (x + 16 < n) {
+            CHECK(count == 3 && ins_buf[0].kind == SD_DM_COPY && ins_buf[0].offset == 0 &&
+                      ins_buf[0].length == (uint32_t)x && ins_buf[1].kind == SD_DM_INSERT &&
+                      ins_buf[1].length == 1 && ins_buf[2].kind == SD_DM_COPY &&
+                      ins_buf[2].offset == (uint32_t)x + 1 &&
+                      ins_buf[2].length == (uint32_t)(n - x - 1),
+                  "n %d, byte %d: %d instructions", n, x, count);
+            substituted++;
+        } else {
+            CHECK(count == 2 && ins_buf[0].kind == SD_DM_COPY && ins_buf[0].length == (uint32_t)x &&
+                      ins_buf[1].kind == SD_DM_INSERT && ins_buf[1].length == (uint32_t)(n - x),
+                  "n %d, byte %d near the end: %d instructions", n, x, count);
+            tails++;
+        }
+    }
+    char d[160];
+    snprintf(d, sizeof d, "%d identical: one COPY; %d substituted: COPY, INSERT 1, COPY; %d near "
+                          "the end: COPY, INSERT",
+             identical, substituted, tails);
+    test_end("matching_statements", d);
+}
+
+/* Later anchors replace earlier ones: a base of a block R twice (R without
+ * repeated windows, 16 random bytes between the copies) and the target R.
+ * Every entry holds the anchor of the second copy, so the target is one COPY
+ * from the second copy. The check needs every target anchor's entry, as the
+ * first copy wrote it, to be replaced by the same window in the second. */
+static void test_later_replaces(void)
+{
+    int runs = 0;
+    test_begin();
+    for (int rep = 0; rep < 30; rep++) {
+        int r = 200 + rndn(20000);
+        do
+            fill_random(target_buf, r);
+        while (!no_repeated_window(target_buf, r));
+        memcpy(base_buf, target_buf, (size_t)r);
+        fill_random(base_buf + r, 16);
+        memcpy(base_buf + r + 16, target_buf, (size_t)r);
+        int m = 2 * r + 16;
+        int count = sd_dm_instructions(base_buf, m, target_buf, r, 0x0F, ins_buf, 8);
+        if (true_candidates(base_buf, m, target_buf, r, 0x0F, 0, r) == 0)
+            continue;
+        CHECK(count == 1 && ins_buf[0].kind == SD_DM_COPY &&
+                  ins_buf[0].offset == (uint32_t)(r + 16) && ins_buf[0].length == (uint32_t)r,
+              "r %d: %d instructions, first offset %u", r, count, count ? ins_buf[0].offset : 0);
+        /* the same base without the second copy gives offset 0 */
+        count = sd_dm_instructions(base_buf, r + 16, target_buf, r, 0x0F, ins_buf, 8);
+        CHECK(count == 1 && ins_buf[0].kind == SD_DM_COPY && ins_buf[0].offset == 0,
+              "r %d, one copy: %d instructions", r, count);
+        runs++;
+    }
+    char d[100];
+    snprintf(d, sizeof d, "%d bases of a block twice: one COPY from the second copy", runs);
+    test_end("later_anchor_replaces", d);
+}
+
 /* ----------------------------------------------------- sketch sharing */
 
 /* pairs of random 8 KiB chunks, the target with `edits` single-byte
@@ -1054,9 +1183,24 @@ static void test_dpi_framing(void)
         sd_dm_free(jobs);
         jobs++;
     }
-    sd_dm_config(0x0F, 0x1FFFF);
+    /* a reset in mid-part loses the part and the job's base, renumbers the
+     * jobs and brings back the reset configuration */
+    sd_dm_config(0x03, 7);
+    fill_random(base_buf, 3000);
+    memcpy(target_buf, base_buf, 3000);
+    send_part(1, 1, base_buf, 3000, 1);
+    sd_dm_beat(0, 2, 0x1122334455667788ULL, 0xFF, 0); /* a target part left open */
+    sd_dm_reset();
+    send_part(0, 8, target_buf, 3000, 1);
+    CHECK(sd_dm_jobs() == 1, "after the reset: %d jobs", sd_dm_jobs());
+    check_job_record(0, NULL, 0, 0, target_buf, 3000, 8, 0x0F, 0x1FFFF);
+    send_part(1, 1, base_buf, 3000, 1);
+    send_part(0, 9, target_buf, 3000, 1);
+    check_job_record(1, base_buf, 3000, 1, target_buf, 3000, 9, 0x0F, 0x1FFFF);
+    CHECK(sd_dm_delta_len(1) == 5, "after the reset: one COPY under the reset configuration");
+    sd_dm_reset();
     snprintf(d, sizeof d, "the Parts and jobs example, TKEEP and segmentation replay, too-long "
-                          "parts, DELTA_LIMIT 0, %d random jobs",
+                          "parts, DELTA_LIMIT 0, %d random jobs, reset in mid-part",
              jobs);
     test_end("dpi_framing", d);
 }
@@ -1085,11 +1229,14 @@ int main(int argc, char **argv)
     printf("delta model self-test, seed 0x%llx\n", rng_state);
     test_hash_known();
     test_anchor_example();
+    test_anchor_rule();
     test_sketch_example();
     test_crc();
     test_delta_examples();
     test_one_substitution();
     test_literal_runs();
+    test_statements();
+    test_later_replaces();
     test_sketch_share(&fraction);
     test_decoder_rejects();
     test_round_trip(pairs);
