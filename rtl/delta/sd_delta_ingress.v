@@ -49,7 +49,6 @@ module sd_delta_ingress (
   localparam [SD_DELTA_COUNT_W-1:0] COUNT_FULL = SD_DELTA_BEAT_BYTES[SD_DELTA_COUNT_W-1:0];
   localparam [SD_DELTA_POS_W-1:0] POS_STEP = SD_DELTA_BEAT_BYTES[SD_DELTA_POS_W-1:0];
   localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
-  localparam [LEN_W-1:0] PART_MAX = SD_DELTA_PART_MAX[LEN_W-1:0];
   localparam [BASES_W-1:0] BASES_TWO = 2'd2;
 
   // port state
@@ -219,7 +218,8 @@ module sd_delta_ingress (
   // part length, every byte counted and saturating
   wire [LEN_W:0] len_sum = {1'b0, len_q} + {{(LEN_W + 1 - SD_DELTA_COUNT_W) {1'b0}}, cmp_count_q};
   wire [LEN_W-1:0] len_next = len_sum[LEN_W] ? LEN_MAX : len_sum[LEN_W-1:0];
-  wire len_too_long = len_next > PART_MAX;
+  wire len_too_long = |len_sum[LEN_W:SD_DELTA_POS_W] ||
+      (len_sum[SD_DELTA_POS_W-1] && |len_sum[SD_DELTA_POS_W-2:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
