@@ -170,7 +170,9 @@ table has been cleared, and ``s_axis_tready`` is low while it is.
      - target window, bytes p - 15 to p
    * - ``tbl_cand_tag``
      - 8
-     - job tag
+     - job tag, held at the tag of the current delta target from its first
+       beat on, also while ``tbl_cand_valid`` is low, so that a literal flush
+       before the job's first queue entry carries it
    * - ``tbl_front_pos``
      - 17
      - in a delta target, every anchor below this position has been looked up
@@ -218,9 +220,13 @@ table has been cleared, and ``s_axis_tready`` is low while it is.
      - 1
      - the match unit has also sent the END of its job and reads nothing
 
-Both read ports take a request every cycle and never stall. The store holds
-``st_ready`` low for the first beat of a base part while ``mt_base_free`` is
-low, for the first beat of a delta target while ``mt_idle`` is low, and for a
+Both read ports take a request every cycle and never stall. The top forms
+``tbl_end_taken = tbl_cand_valid & tbl_cand_ready & tbl_cand_end``. The store
+counts the delta targets whose first beat it has taken and whose end entry has
+not been taken yet, because between a target's first beat and its first queue
+entry the match unit has not seen the job and ``mt_base_free`` alone would let
+the next base in. The store holds ``st_ready`` low for the first beat of a base
+part while that count is not zero or ``mt_base_free`` is low, for the first beat of a delta target while ``mt_idle`` is low, and for a
 delta target beat at position w while ``w + 8 > mt_free_pos + 8192``. Sketch
 job targets pass the store without being written.
 

@@ -257,8 +257,8 @@ a cyclic-polynomial (Buzhash) hash of the 16 bytes ending at p::
 where b(i) is the byte at position i and rotl32(x, j) rotates the 32-bit word x
 left by j bits. T is a fixed table of 256 words of 32 bits, generated under a
 fixed seed by ``rtl/include/gen_sd_delta_tables.py`` into
-``rtl/include/sd_delta_tables.vh`` (and into a C header for the reference
-model). T[0] is 0x1A59FB54 and T[255] is given in the same file. Position p is
+``rtl/include/sd_delta_t.vh`` (and into a C header for the reference model).
+T[0] is 0x1A59FB54. Position p is
 an anchor when ``(h(p) & ANCHOR_MASK) == 0`` and p is at least 8 positions
 after the previous anchor of the part (p - a >= 8), or the part has no earlier
 anchor. Positions 0 to 14 are never anchors, and neither are positions from

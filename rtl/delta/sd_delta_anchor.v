@@ -36,7 +36,7 @@ module sd_delta_anchor (
 );
 
   `include "sd_delta_params.vh"
-  `include "sd_delta_tables.vh"
+  `include "sd_delta_t.vh"
 
   localparam integer BYTE_W = 8;
   localparam integer LANES = SD_DELTA_BEAT_BYTES;
