@@ -41,6 +41,24 @@ module sd_ram_1p #(
           .wd_in  (ram_wdata),
           .rd_out (ram_rdata)
       );
+    end else if (WIDTH == 256 && DEPTH == 256) begin : g_fakeram7_256x256
+      fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ram_en),
+          .we_in  (ram_we),
+          .addr_in(ram_addr),
+          .wd_in  (ram_wdata),
+          .rd_out (ram_rdata)
+      );
+    end else if (WIDTH == 34 && DEPTH == 256) begin : g_fakeram7_256x34
+      fakeram7_256x34 u_macro (
+          .clk    (clk),
+          .ce_in  (ram_en),
+          .we_in  (ram_we),
+          .addr_in(ram_addr),
+          .wd_in  (ram_wdata),
+          .rd_out (ram_rdata)
+      );
     end else begin : g_flops
       sd_ram_1p_model #(
           .WIDTH (WIDTH),
