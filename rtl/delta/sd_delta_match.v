@@ -80,7 +80,6 @@ module sd_delta_match (
   localparam [2:0] ACT_COPY_RESUME = 3'd6;
 
   localparam [POS_W-1:0] POS_ZERO = 0;
-  localparam [POS_W-1:0] POS_ONE = 1;
   localparam [POS_W-1:0] POS_BEAT = SD_DELTA_BEAT_BYTES[POS_W-1:0];
   localparam integer WINDOW_M1 = SD_DELTA_WINDOW - 1;
   localparam [POS_W-1:0] POS_WINDOW_M1 = WINDOW_M1[POS_W-1:0];
@@ -191,12 +190,13 @@ module sd_delta_match (
   wire fwd_next_clear = read_next_event == {LANES{1'b0}};
   wire fwd_after_clear = (read_after_event & fwd_upto) == {LANES{1'b0}};
   wire [POS_W-1:0] fwd_pos = read_head_pos + {{(POS_W - 3) {1'b0}}, fwd_lane};
+  wire [POS_W-1:0] fwd_after = read_head_pos + {{(POS_W - 4) {1'b0}}, {1'b0, fwd_lane} + 4'd1};
   wire [POS_W-1:0] fwd_next_pos = read_head_pos + POS_BEAT;
 
   // backward search, the match starts above the highest differing byte
   wire [2:0] back_lane = highest_lane(read_head_event);
   wire back_event = read_head_event != {LANES{1'b0}};
-  wire [POS_W-1:0] back_start = read_head_pos + {{(POS_W - 3) {1'b0}}, back_lane} + POS_ONE;
+  wire [POS_W-1:0] back_start = read_head_pos + {{(POS_W - 4) {1'b0}}, {1'b0, back_lane} + 4'd1};
   wire back_check = read_head_kind == KIND_CHECK_HI || read_head_kind == KIND_CHECK_LO;
 
   always @* begin
@@ -359,7 +359,7 @@ module sd_delta_match (
               act_code = ACT_COPY_RESUME;
               act_first = start_q;
               act_last = fwd_pos;
-              start_d = fwd_pos + POS_ONE;
+              start_d = fwd_after;
               free_d = fwd_next_pos;
             end
           end

@@ -329,6 +329,7 @@ module tb_sd_delta_match;
       wpos = 0;
       done = 1'b0;
       front = 0;
+      feeding = 1'b0;
       cand_queue.delete();
       flight.delete();
     end else begin
@@ -476,6 +477,28 @@ module tb_sd_delta_match;
     jobs_run++;
   endtask
 
+  // a job cut by a reset after the given cycles, then the next jobs start clean
+  task automatic run_job_reset(input int kind, input int param, input int cut);
+    int ins_total;
+    while (!mt_base_free) @(posedge clk);
+    @(negedge clk);
+    job_tag = (jobs_run * 37 + 5) % 256;
+    build_job(kind, seed * 1000 + jobs_run, param, ins_total);
+    beats_total = target_len == 0 ? 1 : (target_len + 7) / 8;
+    st_base_len = 17'(base_len);
+    feed_go = 1'b1;
+    @(negedge clk);
+    feed_go = 1'b0;
+    repeat (cut) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    expected.delete();
+    rst_n = 1'b1;
+    $display("job %0d kind %0d param %0d: reset after %0d cycles at transfer %0d", jobs_run, kind,
+             param, cut, expect_index);
+    jobs_run++;
+  endtask
+
   task automatic run_jobs(input int kind, input int param, input int count);
     int ins_total;
     for (int j = 0; j < count; j++) run_job(kind, param, ins_total);
@@ -543,6 +566,19 @@ module tb_sd_delta_match;
       "match_long": begin
         run_jobs(PAIR_LONG, 16, 2);
         run_job(PAIR_IDENTICAL, 65536, ins_total);
+      end
+      "match_reset": begin
+        // resets in the literals, the compares and the instruction queue
+        run_job_reset(PAIR_EDITS, 8, 300);
+        run_job(PAIR_EDITS, 8, ins_total);
+        run_job_reset(PAIR_LITERAL_ONLY, 8193, 700);
+        run_job(PAIR_LITERAL_ONLY, 4097, ins_total);
+        run_job_reset(PAIR_SUBSTITUTE, 1, 5);
+        run_job(PAIR_SUBSTITUTE, 8, ins_total);
+        for (int j = 0; j < 8; j++) begin
+          run_job_reset(PAIR_SMALL, 64, 1 + $urandom_range(40));
+          run_job(PAIR_SMALL, 64, ins_total);
+        end
       end
       "match_rate": begin
         // 8 KiB base, 8 edits, input and emit never stall
