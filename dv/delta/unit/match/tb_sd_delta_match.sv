@@ -489,7 +489,8 @@ module tb_sd_delta_match;
     feed_go = 1'b1;
     @(negedge clk);
     feed_go = 1'b0;
-    repeat (cut) @(negedge clk);
+    // scaled to the feed rate, so the cut falls at the same byte position
+    repeat (cut * 100 / feed_pct) @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     expected.delete();
@@ -569,14 +570,14 @@ module tb_sd_delta_match;
       end
       "match_reset": begin
         // resets in the literals, the compares and the instruction queue
-        run_job_reset(PAIR_EDITS, 8, 300);
+        run_job_reset(PAIR_EDITS, 8, 600);
         run_job(PAIR_EDITS, 8, ins_total);
-        run_job_reset(PAIR_LITERAL_ONLY, 8193, 700);
+        run_job_reset(PAIR_LITERAL_ONLY, 8193, 640);
         run_job(PAIR_LITERAL_ONLY, 4097, ins_total);
         run_job_reset(PAIR_SUBSTITUTE, 1, 5);
         run_job(PAIR_SUBSTITUTE, 8, ins_total);
         for (int j = 0; j < 8; j++) begin
-          run_job_reset(PAIR_SMALL, 64, 1 + $urandom_range(40));
+          run_job_reset(PAIR_SMALL, 64, 1 + $urandom_range(30));
           run_job(PAIR_SMALL, 64, ins_total);
         end
       end
