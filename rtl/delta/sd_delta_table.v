@@ -298,7 +298,11 @@ module sd_delta_table (
       {{(LEVEL_W - 1) {1'b0}}, s2_end};
   wire q_room = q_level_q + s1_claim + s2_claim <= LEVEL_ROOM;
 
-  assign tbl_ready = !clearing_q && (q_room || !anc_delta);
+  // A base part waits until the end entry of the delta target ahead of it is
+  // queued, because the match unit frees the base only on an empty queue.
+  wire base_hold = anc_first && anc_base && (s1_delta_q || s2_delta_q);
+
+  assign tbl_ready = !clearing_q && (q_room || !anc_delta) && !base_hold;
   assign tbl_clear_done = !clearing_q;
   assign tbl_clearing = clearing_q;
   assign tbl_idle = !clearing_q && !tbl_cand_valid && !s1_clear_q && !s1_insert_q &&

@@ -6,6 +6,7 @@ module sd_delta_table_checker (
     input logic         anc_ready,
     input logic         anc_first,
     input logic         anc_last,
+    input logic         anc_base,
     input logic         anc_delta,
     input logic         anc_hit,
     input logic         tbl_ready,
@@ -24,6 +25,8 @@ module sd_delta_table_checker (
     input logic         s1_clear_q,
     input logic         s1_insert_q,
     input logic         s1_lookup_q,
+    input logic         s1_delta_q,
+    input logic         s2_delta_q,
     input logic         s2_end,
     input logic [  2:0] q_wr_q,
     input logic [  2:0] q_rd_q,
@@ -89,6 +92,11 @@ module sd_delta_table_checker (
   a_first_no_anchor :
   assert property (@(posedge clk) disable iff (!rst_n) anc_valid && anc_first |-> !anc_hit);
 
+  // a base part starts only behind the end entry of the delta target before it
+  a_base_behind_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   anc_take && anc_first && anc_base |-> !s1_delta_q && !s2_delta_q);
+
   // end entry after the last beat of every delta target
   a_end_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,6 +130,7 @@ bind sd_delta_table sd_delta_table_checker u_sd_delta_table_checker (
     .anc_ready      (anc_ready),
     .anc_first      (anc_first),
     .anc_last       (anc_last),
+    .anc_base       (anc_base),
     .anc_delta      (anc_delta),
     .anc_hit        (anc_hit),
     .tbl_ready      (tbl_ready),
@@ -139,6 +148,8 @@ bind sd_delta_table sd_delta_table_checker u_sd_delta_table_checker (
     .s1_clear_q     (s1_clear_q),
     .s1_insert_q    (s1_insert_q),
     .s1_lookup_q    (s1_lookup_q),
+    .s1_delta_q     (s1_delta_q),
+    .s2_delta_q     (s2_delta_q),
     .s2_end         (s2_end),
     .q_wr_q         (q_wr_q),
     .q_rd_q         (q_rd_q),
