@@ -6,6 +6,7 @@ class sd_delta_result;
   bit   [ 7:0] tag;
   bit   [63:0] record[SD_DELTA_RECORD_BEATS];
   int          delta_len;
+  byte unsigned delta[$];
   longint      record_cycle;
 endclass
 
@@ -49,6 +50,7 @@ class sd_delta_scoreboard;
 
   bit             keep_log;
   sd_delta_result results         [$];
+  sd_delta_result result_of_job   [int];
 
   function new();
     clear();
@@ -68,6 +70,7 @@ class sd_delta_scoreboard;
     delta_bad = 0;
     record_done.delete();
     delta_done.delete();
+    result_of_job.delete();
     foreach (totals[i]) totals[i] = 0;
   endfunction
 
@@ -81,6 +84,18 @@ class sd_delta_scoreboard;
       delta_done.delete(job);
       sd_dm_free(job);
     end
+  endfunction
+
+  // Logged jobs in the order their first output was checked
+  function sd_delta_result log_entry(int job);
+    if (!result_of_job.exists(job)) begin
+      sd_delta_result result = new();
+      result.job = job;
+      result.tag = 8'(sd_dm_tag(job));
+      result_of_job[job] = result;
+      results.push_back(result);
+    end
+    return result_of_job[job];
   endfunction
 
   // Output side, called by the sinks
@@ -171,6 +186,7 @@ class sd_delta_scoreboard;
           end
         end
         sd_dm_seen_byte(delta_job, value);
+        if (keep_log) log_entry(delta_job).delta.push_back(value);
         delta_pos++;
       end
       delta_beat++;
@@ -184,6 +200,7 @@ class sd_delta_scoreboard;
           error($sformatf("delta of %s (%0d bytes) does not decode to the target against its base",
                           job_text(delta_job), delta_pos));
         deltas_checked++;
+        if (keep_log) void'(log_entry(delta_job));
         delta_done[delta_job] = 1;
         release_job(delta_job);
         delta_job = -1;
@@ -255,13 +272,10 @@ class sd_delta_scoreboard;
     for (int b = 0; b < SD_DELTA_STATUS_W; b++) status_seen[b] += status[b];
     records_checked++;
     if (keep_log) begin
-      sd_delta_result result = new();
-      result.job = record_job;
-      result.tag = 8'(sd_dm_tag(record_job));
+      sd_delta_result result = log_entry(record_job);
       result.record = record_data;
       result.delta_len = int'(r[SD_DELTA_REC_STATUS][63:32]);
       result.record_cycle = cycle;
-      results.push_back(result);
     end
     record_done[record_job] = 1;
     release_job(record_job);

@@ -8,6 +8,7 @@ package sd_delta_tb_pkg;
   `include "sd_delta_record.vh"
   `include "sd_delta_regs.vh"
   `include "sd_delta_model_dpi.svh"
+  `include "sd_delta_data_dpi.svh"
 
   typedef virtual sd_delta_tb_if sd_delta_vif_t;
 

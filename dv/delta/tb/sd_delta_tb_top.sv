@@ -50,7 +50,9 @@ module sd_delta_tb_top;
   // The test files below see env, tb and clk. Each defines
   // run_<group>_test(name, found), which runs the named test when the file
   // owns it and returns when its stimulus is done; finish() then waits for
-  // every record and delta and prints the result line.
+  // every record and delta and prints the result line. Module tasks are
+  // inlined into this initial block, and gcc takes many minutes over one
+  // long function, so the tests themselves are best written as class methods.
   sd_delta_env env;
   int unsigned seed = 1;
 
