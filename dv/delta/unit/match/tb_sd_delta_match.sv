@@ -601,6 +601,12 @@ module tb_sd_delta_match;
       $display("match_rate: %0.1f cycles per job, %0.2f target bytes per cycle", per_job,
                real'(total_bytes) / real'(total_cycles));
       if (per_job > 1024.0 + 290.0) fail($sformatf("%0.1f cycles per 8 KiB job", per_job));
+
+      // 1% single-byte substitutions, reported only
+      total_cycles = 0;
+      total_bytes = 0;
+      run_jobs(PAIR_SUBSTITUTE, 82, 8);
+      $display("match_rate: 1%% substitutions, %0.1f cycles per job", real'(total_cycles) / 8.0);
     end
     if (errors == 0) $display("SD_TEST_RESULT: PASS %s", test_name);
     else $display("SD_TEST_RESULT: FAIL %s %0d errors", test_name, errors);

@@ -87,9 +87,9 @@ static void put_random(int n)
  * (bit 0 substitution, 1 insertion, 2 deletion) */
 static void edit(int count, int max, int mask)
 {
-    static int at[64];
-    if (count > 64)
-        count = 64;
+    static int at[1024];
+    if (count > 1024)
+        count = 1024;
     for (int k = 0; k < count; k++)
         at[k] = below(base_len);
     for (int a = 1; a < count; a++)
