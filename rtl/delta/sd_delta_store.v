@@ -37,6 +37,7 @@ module sd_delta_store (
     input  wire [16:0] mt_free_pos,
     input  wire        mt_base_free,
     input  wire        mt_idle,
+    input  wire        tbl_end_taken,
 
     output wire st_idle
 );
@@ -74,8 +75,23 @@ module sd_delta_store (
   wire base_take = anc_take && anc_base;
   wire twin_take = anc_take && anc_delta;
 
+  // Delta targets taken whose end entry the match unit has not taken. The
+  // match unit sees a job only from its first queue entry, so mt_base_free
+  // alone would let the next base in behind a target still in the lookup.
+  reg [1:0] targets_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      targets_open_q <= 2'd0;
+    end else if (twin_take && anc_first && !tbl_end_taken) begin
+      targets_open_q <= targets_open_q + 2'd1;
+    end else if (tbl_end_taken && !(twin_take && anc_first)) begin
+      targets_open_q <= targets_open_q - 2'd1;
+    end
+  end
+
   // input holds
-  wire hold_base = anc_first && anc_base && !mt_base_free;
+  wire hold_base = anc_first && anc_base && (!mt_base_free || targets_open_q != 2'd0);
   wire hold_twin_first = anc_first && anc_delta && !mt_idle;
   wire hold_twin_room = anc_delta &&
       ({1'b0, anc_pos} + BEAT_SPAN > {1'b0, mt_free_pos} + TWIN_SPAN);

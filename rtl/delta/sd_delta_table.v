@@ -100,7 +100,6 @@ module sd_delta_table (
   reg s1_last_q;
   reg [POS_W-1:0] s1_pos_q;
   reg [3:0] s1_count_q;
-  reg [TAG_W-1:0] s1_tag_q;
   reg [BANK_W-1:0] s1_bank_q;
   reg [WORD_AW-1:0] s1_word_q;
   reg [CHECK_W-1:0] s1_check_q;
@@ -127,7 +126,6 @@ module sd_delta_table (
     if (anc_take) begin
       s1_pos_q <= anc_pos;
       s1_count_q <= anc_count;
-      s1_tag_q <= anc_tag;
       s1_bank_q <= anc_hit_hash[SD_DELTA_INDEX_LSB+:BANK_W];
       s1_word_q <= anc_hit_hash[SD_DELTA_INDEX_LSB+BANK_W+:WORD_AW];
       s1_check_q <= anc_hit_hash[SD_DELTA_CHECK_LSB+:CHECK_W];
@@ -184,7 +182,6 @@ module sd_delta_table (
   reg s2_delta_q;
   reg s2_last_q;
   reg [POS_W-1:0] s2_front_q;
-  reg [TAG_W-1:0] s2_tag_q;
   reg [BANK_W-1:0] s2_bank_q;
   reg [CHECK_W-1:0] s2_check_q;
   reg [BPOS_W-1:0] s2_hit_pos_q;
@@ -205,7 +202,6 @@ module sd_delta_table (
   always @(posedge clk) begin
     if (s1_delta_q) begin
       s2_front_q <= s1_pos_q + {{(POS_W - 4) {1'b0}}, s1_count_q};
-      s2_tag_q <= s1_tag_q;
       s2_bank_q <= s1_bank_q;
       s2_check_q <= s1_check_q;
       s2_hit_pos_q <= s1_hit_pos_q;
@@ -226,7 +222,6 @@ module sd_delta_table (
   reg [POS_W-1:0] q_tpos_q[0:DEPTH-1];
   reg [BPOS_W-1:0] q_bpos_q[0:DEPTH-1];
   reg [WINDOW_W-1:0] q_window_q[0:DEPTH-1];
-  reg [TAG_W-1:0] q_tag_q[0:DEPTH-1];
   reg [PTR_W-1:0] q_wr_q;
   reg [PTR_W-1:0] q_rd_q;
   reg [LEVEL_W-1:0] q_level_q;
@@ -256,14 +251,12 @@ module sd_delta_table (
         q_tpos_q[i] <= {1'b0, s2_hit_pos_q};
         q_bpos_q[i] <= s2_entry[BPOS_W-1:0];
         q_window_q[i] <= s2_window_q;
-        q_tag_q[i] <= s2_tag_q;
       end
       if (s2_end && q_end_slot == i[PTR_W-1:0]) begin
         q_end_q[i] <= 1'b1;
         q_tpos_q[i] <= s2_front_q;
         q_bpos_q[i] <= {BPOS_W{1'b0}};
         q_window_q[i] <= {WINDOW_W{1'b0}};
-        q_tag_q[i] <= s2_tag_q;
       end
     end
   end
@@ -273,7 +266,20 @@ module sd_delta_table (
   assign tbl_cand_tpos = q_tpos_q[q_rd_q];
   assign tbl_cand_bpos = q_bpos_q[q_rd_q];
   assign tbl_cand_window = q_window_q[q_rd_q];
-  assign tbl_cand_tag = q_tag_q[q_rd_q];
+
+  // Only one delta target is in the queue at a time, and its tag also goes
+  // out while the queue is empty, for a literal flush ahead of any entry.
+  reg [TAG_W-1:0] target_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_tag_q <= {TAG_W{1'b0}};
+    end else if (anc_take && anc_delta && anc_first) begin
+      target_tag_q <= anc_tag;
+    end
+  end
+
+  assign tbl_cand_tag = target_tag_q;
 
   // lookup front, cleared when the next delta target starts
   reg [POS_W-1:0] front_q;
@@ -298,11 +304,7 @@ module sd_delta_table (
       {{(LEVEL_W - 1) {1'b0}}, s2_end};
   wire q_room = q_level_q + s1_claim + s2_claim <= LEVEL_ROOM;
 
-  // A base part waits until the end entry of the delta target ahead of it is
-  // queued, because the match unit frees the base only on an empty queue.
-  wire base_hold = anc_first && anc_base && (s1_delta_q || s2_delta_q);
-
-  assign tbl_ready = !clearing_q && (q_room || !anc_delta) && !base_hold;
+  assign tbl_ready = !clearing_q && (q_room || !anc_delta);
   assign tbl_clear_done = !clearing_q;
   assign tbl_clearing = clearing_q;
   assign tbl_idle = !clearing_q && !tbl_cand_valid && !s1_clear_q && !s1_insert_q &&

@@ -19,8 +19,10 @@ module sd_delta_store_checker (
     input logic [16:0] mt_free_pos,
     input logic        mt_base_free,
     input logic        mt_idle,
+    input logic        tbl_end_taken,
     input logic        st_idle,
     // write and read stages
+    input logic [ 1:0] targets_open_q,
     input logic        gather_open_q,
     input logic        base_wr_q,
     input logic        base_rd1_q,
@@ -37,6 +39,14 @@ module sd_delta_store_checker (
   a_base_waits_match :
   assert property (@(posedge clk) disable iff (!rst_n)
                    anc_take && anc_first && anc_base |-> mt_base_free);
+  a_base_waits_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   anc_take && anc_first && anc_base |-> targets_open_q == 2'd0);
+  a_one_target_open :
+  assert property (@(posedge clk) disable iff (!rst_n) targets_open_q <= 2'd1);
+  a_end_of_open_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tbl_end_taken |-> targets_open_q != 2'd0);
   a_target_waits_match :
   assert property (@(posedge clk) disable iff (!rst_n)
                    anc_take && anc_first && anc_delta |-> mt_idle);
@@ -110,7 +120,9 @@ bind sd_delta_store sd_delta_store_checker u_sd_delta_store_checker (
     .mt_free_pos     (mt_free_pos),
     .mt_base_free    (mt_base_free),
     .mt_idle         (mt_idle),
+    .tbl_end_taken   (tbl_end_taken),
     .st_idle         (st_idle),
+    .targets_open_q  (targets_open_q),
     .gather_open_q   (gather_open_q),
     .base_wr_q       (base_wr_q),
     .base_rd1_q      (base_rd1_q),
