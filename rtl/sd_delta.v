@@ -111,6 +111,7 @@ module sd_delta (
   wire                          tbl_clear_done;
   wire                          tbl_clearing;
   wire                          tbl_idle;
+  wire                          tbl_end_taken;
 
   // store
   wire                          st_ready;
@@ -167,6 +168,7 @@ module sd_delta (
   );
 
   assign anc_ready = sk_ready & tbl_ready & st_ready;
+  assign tbl_end_taken = tbl_cand_valid & tbl_cand_ready & tbl_cand_end;
   assign blk_idle  = ing_idle & anc_idle & sk_idle & tbl_idle & st_idle & mt_idle & em_idle & res_idle;
 
   // registers
@@ -339,6 +341,7 @@ module sd_delta (
       .mt_free_pos     (mt_free_pos),
       .mt_base_free    (mt_base_free),
       .mt_idle         (mt_idle),
+      .tbl_end_taken   (tbl_end_taken),
       .st_idle         (st_idle)
   );
 
