@@ -22,6 +22,7 @@ DELTA_DATA_TESTS := soak backpressure edited sizes delta_limit anchor_lanes iden
 # The model's archive comes from its own make file, which is read after this
 # one, so its path is spelled out here.
 $(DELTA_TB_BIN): $(DELTA_TB_MODEL) $(DELTA_TB_DEPS)
+	@mkdir -p $(DELTA_TB_BUILD)/obj
 	$(VERILATOR) $(VSIM_FLAGS) --top-module sd_delta_tb_top -Idv/delta/tb -Idv/delta/tests \
 	  -Idv/delta/model -f rtl/sd_delta.f $(DELTA_TB_SRCS) $(wildcard dv/delta/tests/*.c) \
 	  $(abspath $(DELTA_TB_MODEL)) -CFLAGS -I$(abspath dv/delta/model) -Mdir $(DELTA_TB_BUILD)/obj
