@@ -109,24 +109,27 @@ module sd_delta_store (
   reg gather_open_q;
   reg base_wr_q;
   reg [BASE_WORD_AW-1:0] base_wr_word_q;
-  reg base_len_valid_q;
-  reg [POS_W-1:0] base_end_pos_q;
-  reg [COUNT_W-1:0] base_end_count_q;
+  reg [POS_W-1:0] base_len_next_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gather_open_q <= 1'b0;
       base_wr_q <= 1'b0;
-      base_len_valid_q <= 1'b0;
+      base_len_next_q <= {POS_W{1'b0}};
       st_base_len <= {POS_W{1'b0}};
     end else begin
       base_wr_q <= base_take && base_flush;
       if (base_take) begin
         gather_open_q <= !base_flush && !anc_last;
       end
-      base_len_valid_q <= base_take && anc_last;
-      if (base_len_valid_q) begin
-        st_base_len <= base_end_pos_q + {{(POS_W - COUNT_W) {1'b0}}, base_end_count_q};
+      if (base_take && anc_last) begin
+        base_len_next_q <= anc_pos + {{(POS_W - COUNT_W) {1'b0}}, anc_count};
+      end
+
+      // The match unit may still finish the last job after it frees the
+      // base, so the length changes only when the next delta target starts.
+      if (twin_take && anc_first) begin
+        st_base_len <= base_len_next_q;
       end
     end
   end
@@ -139,8 +142,6 @@ module sd_delta_store (
         end
       end
       base_wr_word_q <= anc_pos[15:5];
-      base_end_pos_q <= anc_pos;
-      base_end_count_q <= anc_count;
     end
   end
 
@@ -339,6 +340,7 @@ module sd_delta_store (
     end
   end
 
-  assign st_idle = !gather_open_q && !base_wr_q && !base_len_valid_q && !twin_wr1_q;
+  assign st_idle = !gather_open_q && !base_wr_q && !twin_wr1_q &&
+      targets_open_q == 2'd0;
 
 endmodule

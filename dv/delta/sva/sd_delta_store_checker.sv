@@ -16,6 +16,7 @@ module sd_delta_store_checker (
     input logic [16:0] mt_twin_rd_addr,
     input logic [16:0] st_twin_wpos,
     input logic        st_twin_done,
+    input logic [16:0] st_base_len,
     input logic [16:0] mt_free_pos,
     input logic        mt_base_free,
     input logic        mt_idle,
@@ -90,6 +91,11 @@ module sd_delta_store_checker (
       anc_pos + 17'(anc_count), 2
   ));
 
+  // the base length holds for a whole delta job
+  a_base_len_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(anc_take && anc_delta && anc_first) |=> $stable(st_base_len));
+
   // the last base beat leaves no gathered bytes behind
   a_gather_flushed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,6 +123,7 @@ bind sd_delta_store sd_delta_store_checker u_sd_delta_store_checker (
     .mt_twin_rd_addr (mt_twin_rd_addr),
     .st_twin_wpos    (st_twin_wpos),
     .st_twin_done    (st_twin_done),
+    .st_base_len     (st_base_len),
     .mt_free_pos     (mt_free_pos),
     .mt_base_free    (mt_base_free),
     .mt_idle         (mt_idle),
