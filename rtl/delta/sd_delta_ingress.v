@@ -108,8 +108,8 @@ module sd_delta_ingress (
     end else begin
       if (accept) begin
         part_start_q <= s_axis_tlast;
-        part_base_q <= accept_base;
-        part_tag_q <= accept_tag;
+        part_base_q  <= accept_base;
+        part_tag_q   <= accept_tag;
       end
       if (credit_take && !res_credit_return) begin
         credits_q <= credits_q - CREDIT_ONE;
@@ -164,7 +164,7 @@ module sd_delta_ingress (
   end
 
   // keep compaction of the head beat
-  reg [SD_DELTA_BEAT_W-1:0] compact_data;
+  reg [ SD_DELTA_BEAT_W-1:0] compact_data;
   reg [SD_DELTA_COUNT_W-1:0] compact_count;
   always @* begin : b_compact
     integer i;
@@ -337,14 +337,14 @@ module sd_delta_ingress (
   // empty so that the part still ends downstream.
   always @(posedge clk) begin
     if (load_out) begin
-      ing_data <= pos_in_range ? merged[SD_DELTA_BEAT_W-1:0] : {SD_DELTA_BEAT_W{1'b0}};
+      ing_data  <= pos_in_range ? merged[SD_DELTA_BEAT_W-1:0] : {SD_DELTA_BEAT_W{1'b0}};
       ing_count <= !pos_in_range ? {SD_DELTA_COUNT_W{1'b0}} : total_full ? COUNT_FULL : total;
-      ing_pos <= pos_q;
+      ing_pos   <= pos_q;
       ing_first <= pos_q == {SD_DELTA_POS_W{1'b0}};
-      ing_last <= beat_last;
-      ing_base <= cmp_base_q;
+      ing_last  <= beat_last;
+      ing_base  <= cmp_base_q;
       ing_delta <= !cmp_base_q && job_has_base_q;
-      ing_tag <= cmp_tag_q;
+      ing_tag   <= cmp_tag_q;
     end
   end
 

@@ -44,10 +44,10 @@ module sd_delta_anchor_checker (
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       anc_valid && !anc_ready |=> anc_valid && $stable(
-        {anc_data, anc_count, anc_pos, anc_first, anc_last, anc_base, anc_delta, anc_tag}
-    ) && $stable(
-        {anc_hit, anc_hit_pos, anc_hit_hash, anc_hit_window}
-    ))
+      {anc_data, anc_count, anc_pos, anc_first, anc_last, anc_base, anc_delta, anc_tag}
+  ) && $stable(
+      {anc_hit, anc_hit_pos, anc_hit_hash, anc_hit_window}
+  ))
   else $error("anchor beat changed before its transfer");
 
   a_ready_when_free :
@@ -75,7 +75,7 @@ module sd_delta_anchor_checker (
 
   // the anchor lies in its beat, on a kept byte at position 15 or later
   wire [16:0] hit_pos_w = {1'b0, anc_hit_pos};
-  wire [2:0] hit_lane = anc_hit_pos[2:0];
+  wire [ 2:0] hit_lane = anc_hit_pos[2:0];
 
   a_hit_in_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,7 +108,7 @@ module sd_delta_anchor_checker (
       prior_q <= 1'b0;
       prior_pos_q <= 16'd0;
     end else if (anc_fire) begin
-      in_part_q <= !anc_last;
+      in_part_q  <= !anc_last;
       next_pos_q <= anc_pos + 17'd8;
       if (anc_hit) begin
         prior_q <= !anc_last;

@@ -100,8 +100,8 @@ module sd_delta_ingress_checker (
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_valid && !ing_ready |=> ing_valid && $stable(
-        {ing_data, ing_count, ing_pos, ing_first, ing_last, ing_base, ing_delta, ing_tag}
-    ))
+      {ing_data, ing_count, ing_pos, ing_first, ing_last, ing_base, ing_delta, ing_tag}
+  ))
   else $error("packed beat changed before its transfer");
 
   a_out_count :
