@@ -2,9 +2,10 @@
 
 // The tests drive the bench through this class only:
 //
-//   reset(cycles)            rst_n low for the given cycles, then released; the
-//                            input queue, the sinks' partial beats, the scoreboard
-//                            and the model start over, configuration as at reset
+//   reset(cycles)            rst_n low for the given cycles, then released, and
+//                            three more edges so that the block is out of reset;
+//                            the input queue, the scoreboard and the model start
+//                            over, with the configuration at its reset values
 //   reset_enter/reset_leave  the two halves of reset, for tests that place them
 //   apb_write(addr, data, slverr), apb_read(addr, data, slverr)
 //                            one APB4 access each, with the PSLVERR seen
@@ -76,6 +77,7 @@ class sd_delta_env;
     repeat (cycles) @(posedge vif.clk);
     #2;
     reset_leave();
+    repeat (3) @(posedge vif.clk);
   endtask
 
   function void reset_enter();
