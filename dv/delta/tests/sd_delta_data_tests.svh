@@ -748,18 +748,97 @@ class sd_delta_data_tests;
   endtask
 
   // Mixed jobs under every ready pattern of the two sinks
+  // pieces of the base in random order, each at its own diagonal
+  function bytes_t shuffled(bytes_t base, int pieces);
+    bytes_t target;
+    repeat (pieces) begin
+      int size = $urandom_range(base.size() / 2, 1);
+      target = cat(target, slice(base, $urandom_range(base.size() - size, 0), size));
+      if (chance(50)) target = cat(target, random_bytes($urandom_range(20, 1)));
+    end
+    return target;
+  endfunction
+
+  function bytes_t periodic(int size, int period);
+    bytes_t pattern = random_bytes(period);
+    bytes_t data = new[size];
+    foreach (data[i]) data[i] = pattern[i%period];
+    return data;
+  endfunction
+
   task mixed_jobs(int jobs, int max_size);
     repeat (jobs) begin
       int size = $urandom_range(max_size, 0);
       bytes_t x = random_bytes(size);
-      case ($urandom % 6)
+      case ($urandom % 12)
         0: void'(sketch_job(x));
         1: void'(delta_job(x, x));
         2: void'(delta_job(x, random_bytes($urandom_range(max_size, 0))));
         3: void'(delta_job(x, edit(x, $urandom_range(3, 0) * 4, 8)));
         4: void'(delta_job(cat(x, fill(size, 8'($urandom))), edit(cat(x, fill(size, 8'h00)), 3)));
+        5: if (size > 8) void'(delta_job(x, slice(x, $urandom_range(7, 1), size - 8)));
+        6: if (size > 0) void'(delta_job(x, shuffled(x, $urandom_range(6, 1))));
+        7: void'(delta_job(x, edit(x, size / 100, 1)));
+        8: begin
+          bytes_t y = periodic(size, $urandom_range(64, 1));
+          void'(delta_job(y, edit(y, $urandom_range(4, 0), 4)));
+        end
+        9: if (size > 0) void'(delta_job(slice(x, 0, $urandom_range(size, 1)), x));
+        10: void'(delta_job(x, cat(random_bytes($urandom_range(9, 0)), edit(x, 2, 16))));
         default: void'(delta_job(x, edit(x, $urandom_range(8, 1))));
       endcase
+    end
+  endtask
+
+  // Random ready patterns that change every few thousand cycles
+  bit shuffle_ready;
+
+  task ready_shuffler();
+    while (shuffle_ready) begin
+      env.set_ready(sd_delta_ready_e'($urandom_range(READY_BURSTS, READY_ALWAYS)),
+                    sd_delta_ready_e'($urandom_range(READY_BURSTS, READY_ALWAYS)));
+      repeat ($urandom_range(6000, 200)) @(posedge env.vif.clk);
+    end
+  endtask
+
+  // Back-to-back delta jobs whose deltas end in long literal runs, so the
+  // next base loads while the last literals drain, under a slow delta sink
+  task overlap();
+    sd_delta_ready_e modes[] = '{READY_ALWAYS, READY_RANDOM, READY_BURSTS, READY_STALLS};
+    foreach (modes[m]) begin
+      env.set_ready(modes[m], READY_ALWAYS);
+      for (int i = 0; i < 8; i++) begin
+        bytes_t x = random_bytes($urandom_range(16000, 2000));
+        bytes_t y = random_bytes($urandom_range(16000, 2000));
+        void'(delta_job(x, cat(slice(x, 0, x.size() / 2), random_bytes($urandom_range(9000, 1))), i % 2));
+        void'(delta_job(y, cat(random_bytes($urandom_range(100, 1)), y), i % 2));
+        void'(delta_job(x, random_bytes($urandom_range(4200, 4000)), i % 2));
+        void'(sketch_job(x, i % 2));
+        void'(delta_job(y, cat(y, random_bytes($urandom_range(5000, 1))), i % 2));
+        void'(delta_job(x, shuffled(x, 5), i % 2));
+        void'(delta_job(random_bytes(16), random_bytes(16), i % 2));
+      end
+      env.wait_done();
+    end
+  endtask
+
+  // Mask 0 makes every eighth byte an anchor, so candidates come every beat,
+  // many of them behind the forward compare.
+  task dense_candidates();
+    int masks[] = '{8'h00, 8'h00, 8'h01, 8'h80};
+    foreach (masks[m]) begin
+      env.enable(masks[m], SD_DELTA_LIMIT_RESET);
+      for (int i = 0; i < 4; i++) begin
+        bytes_t x = random_bytes($urandom_range(SD_DELTA_PART_MAX, 8000));
+        bytes_t y = periodic($urandom_range(20000, 1000), $urandom_range(40, 1));
+        void'(delta_job(x, x));
+        void'(delta_job(x, edit(x, 30, 4)));
+        void'(delta_job(x, shuffled(x, 8)));
+        void'(delta_job(y, edit(y, 5, 3)));
+        void'(delta_job(cat(x, x), edit(x, 2)));
+        void'(delta_job(fill(30000, 8'h00), edit(fill(30000, 8'h00), 5, 1)));
+      end
+      env.wait_done();
     end
   endtask
 
@@ -808,14 +887,15 @@ class sd_delta_data_tests;
 
   // Many jobs mixing every kind, size, pattern, limit and mask
   task soak();
-    int delta_jobs_before = 0;
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 24; round++) begin
       int mask = round % 4 == 3 ? 8'($urandom_range(31, 0)) : SD_DELTA_ANCHOR_MASK_RESET;
       int limit = round % 5 == 4 ? $urandom_range(3000, 0) : SD_DELTA_LIMIT_RESET;
       env.enable(mask, limit);
-      env.set_ready(sd_delta_ready_e'($urandom_range(READY_BURSTS, READY_ALWAYS)),
-                    sd_delta_ready_e'($urandom_range(READY_BURSTS, READY_ALWAYS)));
       env.source.idle_percent = chance(30) ? $urandom_range(30, 1) : 0;
+      shuffle_ready = 1;
+      fork
+        ready_shuffler();
+      join_none
       for (int i = 0; i < 40; i++) begin
         int pick = $urandom % 100;
         if (pick < 50) mixed_jobs(1, 2000);
@@ -826,12 +906,15 @@ class sd_delta_data_tests;
           mixed_jobs(1, 3000);
         end else if (pick < 85) void'(sketch_job(empty));
         else if (pick < 90) void'(delta_job(random_bytes($urandom_range(500, 1)), empty));
+        else if (pick < 93) void'(env.send_part(1'b1, 8'h00, random_bytes($urandom_range(80000, 65530))));
         else begin
           bytes_t x = random_bytes($urandom_range(8000, 100));
           void'(delta_job(cat(x, x), edit(cat(x, x), 2)));
         end
       end
       env.wait_done(4000000);
+      shuffle_ready = 0;
+      env.set_ready(READY_ALWAYS, READY_ALWAYS);
       note($sformatf("round %0d (mask %02h, limit %0d): %0d records, %0d deltas so far", round, mask, limit,
                      env.sb.records_checked, env.sb.deltas_checked));
     end
@@ -901,6 +984,14 @@ class sd_delta_data_tests;
       "backpressure": begin
         start();
         backpressure();
+      end
+      "overlap": begin
+        start();
+        overlap();
+      end
+      "dense_candidates": begin
+        start();
+        dense_candidates();
       end
       "soak": begin
         start();
