@@ -146,21 +146,17 @@ module sd_delta_table (
     end
   end
 
-  // bank ports
-  wire [ENTRY_W-1:0] insert_entry = {
-    1'b0, 1'b1, epoch_q, s1_check_q, s1_hit_pos_q
-  };
+  // bank ports, a wipe clears the valid bit of one word in every bank
+  wire wipe = clearing_q || s1_clear_q;
+  wire table_we = wipe || s1_insert_q;
+  wire [WORD_AW-1:0] table_addr = clearing_q ? clear_word_q : s1_clear_q ? epoch_next : s1_word_q;
+  wire [ENTRY_W-1:0] table_wdata = {1'b0, !wipe, epoch_q, s1_check_q, s1_hit_pos_q};
   wire [ENTRY_W-1:0] bank_rdata[0:BANKS-1];
 
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      wire bank_sel = s1_bank_q == b[BANK_W-1:0];
-      wire bank_en = clearing_q || s1_clear_q || ((s1_insert_q || s1_lookup_q) && bank_sel);
-      wire bank_we = clearing_q || s1_clear_q || s1_insert_q;
-      wire [WORD_AW-1:0] bank_addr = clearing_q ? clear_word_q :
-          s1_clear_q ? epoch_next : s1_word_q;
-      wire [ENTRY_W-1:0] bank_wdata = (clearing_q || s1_clear_q) ? {ENTRY_W{1'b0}} : insert_entry;
+      wire bank_en = wipe || ((s1_insert_q || s1_lookup_q) && s1_bank_q == b[BANK_W-1:0]);
 
       sd_ram_1p #(
           .WIDTH (ENTRY_W),
@@ -169,9 +165,9 @@ module sd_delta_table (
       ) u_ram (
           .clk      (clk),
           .ram_en   (bank_en),
-          .ram_we   (bank_we),
-          .ram_addr (bank_addr),
-          .ram_wdata(bank_wdata),
+          .ram_we   (table_we),
+          .ram_addr (table_addr),
+          .ram_wdata(table_wdata),
           .ram_rdata(bank_rdata[b])
       );
     end
