@@ -173,9 +173,9 @@ module sd_delta_store (
       base_rd1_addr_q <= mt_base_rd_addr;
     end
     if (base_rd1_q) begin
-      base_rd2_offset_q <= base_rd1_addr_q[5:0];
+      base_rd2_offset_q   <= base_rd1_addr_q[5:0];
       base_rd2_even_sel_q <= base_rd_even_index[BASE_HALF_AW-1-:BASE_MACRO_SEL_W];
-      base_rd2_odd_sel_q <= base_rd_odd_index[BASE_HALF_AW-1-:BASE_MACRO_SEL_W];
+      base_rd2_odd_sel_q  <= base_rd_odd_index[BASE_HALF_AW-1-:BASE_MACRO_SEL_W];
     end
   end
 
@@ -293,9 +293,9 @@ module sd_delta_store (
       twin_rd1_addr_q <= mt_twin_rd_addr[SD_DELTA_TWIN_AW-1:0];
     end
     if (twin_rd1_q) begin
-      twin_rd2_offset_q <= twin_rd1_addr_q[3:0];
+      twin_rd2_offset_q   <= twin_rd1_addr_q[3:0];
       twin_rd2_even_sel_q <= twin_rd_even_index[TWIN_HALF_AW-1-:TWIN_MACRO_SEL_W];
-      twin_rd2_odd_sel_q <= twin_rd_odd_index[TWIN_HALF_AW-1-:TWIN_MACRO_SEL_W];
+      twin_rd2_odd_sel_q  <= twin_rd_odd_index[TWIN_HALF_AW-1-:TWIN_MACRO_SEL_W];
     end
   end
 
@@ -340,7 +340,6 @@ module sd_delta_store (
     end
   end
 
-  assign st_idle = !gather_open_q && !base_wr_q && !twin_wr1_q &&
-      targets_open_q == 2'd0;
+  assign st_idle = !gather_open_q && !base_wr_q && !twin_wr1_q && targets_open_q == 2'd0;
 
 endmodule

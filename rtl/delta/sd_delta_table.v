@@ -135,7 +135,7 @@ module sd_delta_table (
   end
 
   // epoch of the current base
-  reg [EPOCH_W-1:0] epoch_q;
+  reg  [EPOCH_W-1:0] epoch_q;
   wire [EPOCH_W-1:0] epoch_next = epoch_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin

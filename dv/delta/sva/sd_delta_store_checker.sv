@@ -46,8 +46,7 @@ module sd_delta_store_checker (
   a_one_target_open :
   assert property (@(posedge clk) disable iff (!rst_n) targets_open_q <= 2'd1);
   a_end_of_open_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tbl_end_taken |-> targets_open_q != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_end_taken |-> targets_open_q != 2'd0);
   a_target_waits_match :
   assert property (@(posedge clk) disable iff (!rst_n)
                    anc_take && anc_first && anc_delta |-> mt_idle);
@@ -94,7 +93,9 @@ module sd_delta_store_checker (
   // the base length holds for a whole delta job
   a_base_len_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(anc_take && anc_delta && anc_first) |=> $stable(st_base_len));
+                   !(anc_take && anc_delta && anc_first) |=> $stable(
+      st_base_len
+  ));
 
   // the last base beat leaves no gathered bytes behind
   a_gather_flushed :

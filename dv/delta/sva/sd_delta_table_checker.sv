@@ -57,16 +57,14 @@ module sd_delta_table_checker (
 
   // queue level, pointers and no overflow
   a_level_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   q_level_q <= 4'(SD_DELTA_CAND_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) q_level_q <= 4'(SD_DELTA_CAND_DEPTH));
   a_level_pointers :
   assert property (@(posedge clk) disable iff (!rst_n) q_wr_q - q_rd_q == q_level_q[2:0]);
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
                    q_level_q + q_push_count <= 4'(SD_DELTA_CAND_DEPTH));
   a_valid_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tbl_cand_valid == (q_level_q != 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_cand_valid == (q_level_q != 4'd0));
 
   // clear after reset, 256 cycles, before any insert or lookup
   int clear_cycles_q;
@@ -76,8 +74,9 @@ module sd_delta_table_checker (
   end
 
   a_clear_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $fell(tbl_clearing) |-> clear_cycles_q == SD_DELTA_TABLE_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      tbl_clearing
+  ) |-> clear_cycles_q == SD_DELTA_TABLE_WORDS);
   a_clear_flags :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_clear_done == !tbl_clearing);
   a_clear_before_use :
@@ -87,8 +86,9 @@ module sd_delta_table_checker (
 
   // one table access per cycle, and never on the clear slot of a base part
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0({s1_clear_q, s1_insert_q, s1_lookup_q}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {s1_clear_q, s1_insert_q, s1_lookup_q}
+  ));
   a_first_no_anchor :
   assert property (@(posedge clk) disable iff (!rst_n) anc_valid && anc_first |-> !anc_hit);
 
