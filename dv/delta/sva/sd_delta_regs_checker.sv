@@ -14,6 +14,7 @@ module sd_delta_regs_checker (
     input logic [ 7:0] cfg_anchor_mask,
     input logic [16:0] cfg_delta_limit,
     input logic        idle_q,
+    input logic        setup_valid,
     input logic        res_done,
     input logic [ 3:0] irq_status_q,
     input logic [ 3:0] irq_enable_q
@@ -35,6 +36,11 @@ module sd_delta_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pslverr && !pwrite |-> prdata == 32'd0);
   a_idle_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> prdata == 32'd0);
+
+  // an access phase without a setup seen out of reset fails
+  a_stale_access_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && !setup_valid |-> pslverr);
 
   // configuration changes only while disabled and idle
   a_config_stable :
@@ -68,6 +74,7 @@ bind sd_delta_regs sd_delta_regs_checker u_sd_delta_regs_checker (
     .cfg_anchor_mask(cfg_anchor_mask),
     .cfg_delta_limit(cfg_delta_limit),
     .idle_q         (idle_q),
+    .setup_valid    (setup_valid),
     .res_done       (res_done),
     .irq_status_q   (irq_status_q),
     .irq_enable_q   (irq_enable_q)
