@@ -250,9 +250,9 @@ module sd_delta_match (
               phase_d = PHASE_LITERAL;
             end
           end else if (out_room) begin
-            cand_pop = 1'b1;
-            act_valid = 1'b1;
-            act_code = ACT_END;
+            cand_pop   = 1'b1;
+            act_valid  = 1'b1;
+            act_code   = ACT_END;
             job_finish = 1'b1;
           end
         end else if (cand_valid_q) begin
@@ -268,9 +268,9 @@ module sd_delta_match (
               phase_d = PHASE_LITERAL;
             end
           end else if (cand_written) begin
-            cand_pop = 1'b1;
+            cand_pop  = 1'b1;
             cmd_check = 1'b1;
-            phase_d = PHASE_BACK;
+            phase_d   = PHASE_BACK;
           end
         end else if (front_known && !tbl_cand_valid && front_far && out_room) begin
           // no candidate can start before cursor + 4,096 any more
@@ -289,7 +289,7 @@ module sd_delta_match (
           if (back_check) begin
             if (back_event) begin
               cmd_kill = 1'b1;
-              phase_d = PHASE_IDLE;
+              phase_d  = PHASE_IDLE;
             end else begin
               head_pop = 1'b1;
             end
@@ -299,8 +299,8 @@ module sd_delta_match (
             // The match reaches the cursor, so the forward reads already
             // issued behind the backward ones stay valid.
             head_pop = 1'b1;
-            start_d = cursor_q;
-            phase_d = PHASE_FORWARD;
+            start_d  = cursor_q;
+            phase_d  = PHASE_FORWARD;
           end else if (out_room) begin
             act_valid = 1'b1;
             act_code = ACT_INSERT;
@@ -325,8 +325,8 @@ module sd_delta_match (
           if (read_head_term) begin
             case (run_q)
               RUN_MATCH: phase_d = PHASE_FORWARD;
-              RUN_END: job_finish = 1'b1;
-              default: phase_d = PHASE_IDLE;
+              RUN_END:   job_finish = 1'b1;
+              default:   phase_d = PHASE_IDLE;
             endcase
           end
         end
@@ -337,7 +337,7 @@ module sd_delta_match (
         if (read_head_valid) begin
           if (!fwd_event) begin
             head_pop = 1'b1;
-            free_d = fwd_next_pos;
+            free_d   = fwd_next_pos;
           end else if (!fwd_single || read_head_term ||
                        (read_next_valid && !fwd_next_clear) ||
                        (read_next_valid && read_after_valid && !fwd_after_clear)) begin

@@ -6,16 +6,16 @@ module sd_delta_match_out (
     input wire rst_n,
 
     // action from the decision stage
-    input wire        act_valid,
-    input wire [ 2:0] act_code,
-    input wire [16:0] act_first,
-    input wire [16:0] act_last,
-    input wire [15:0] act_diag,
-    input wire [ 3:0] act_count,
-    input wire [63:0] act_data,
-    input wire [ 7:0] act_byte,
-    output wire       out_room,
-    output wire       out_empty,
+    input  wire        act_valid,
+    input  wire [ 2:0] act_code,
+    input  wire [16:0] act_first,
+    input  wire [16:0] act_last,
+    input  wire [15:0] act_diag,
+    input  wire [ 3:0] act_count,
+    input  wire [63:0] act_data,
+    input  wire [ 7:0] act_byte,
+    output wire        out_room,
+    output wire        out_empty,
 
     // emit unit
     output wire        mt_ins_valid,
@@ -100,10 +100,10 @@ module sd_delta_match_out (
   always @* begin
     push_n = 2'd0;
     for (i = 0; i < 3; i = i + 1) begin
-      push_kind[i] = SD_DELTA_INS_END;
+      push_kind[i]   = SD_DELTA_INS_END;
       push_offset[i] = {BPOS_W{1'b0}};
       push_length[i] = {POS_W{1'b0}};
-      push_data[i] = {BEAT_W{1'b0}};
+      push_data[i]   = {BEAT_W{1'b0}};
     end
     if (act_valid_q) begin
       case (act_code_q)
@@ -165,22 +165,22 @@ module sd_delta_match_out (
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (push_n != 2'd0 && fifo_wr_q == i[PTR_W-1:0]) begin
-        fifo_kind_q[i] <= push_kind[0];
+        fifo_kind_q[i]   <= push_kind[0];
         fifo_offset_q[i] <= push_offset[0];
         fifo_length_q[i] <= push_length[0];
-        fifo_data_q[i] <= push_data[0];
+        fifo_data_q[i]   <= push_data[0];
       end
       if (push_n > 2'd1 && fifo_wr_q + PTR_ONE == i[PTR_W-1:0]) begin
-        fifo_kind_q[i] <= push_kind[1];
+        fifo_kind_q[i]   <= push_kind[1];
         fifo_offset_q[i] <= push_offset[1];
         fifo_length_q[i] <= push_length[1];
-        fifo_data_q[i] <= push_data[1];
+        fifo_data_q[i]   <= push_data[1];
       end
       if (push_n > 2'd2 && fifo_wr_q + PTR_TWO == i[PTR_W-1:0]) begin
-        fifo_kind_q[i] <= push_kind[2];
+        fifo_kind_q[i]   <= push_kind[2];
         fifo_offset_q[i] <= push_offset[2];
         fifo_length_q[i] <= push_length[2];
-        fifo_data_q[i] <= push_data[2];
+        fifo_data_q[i]   <= push_data[2];
       end
     end
   end

@@ -214,15 +214,15 @@ module sd_delta_match_read (
       end
       MODE_BACK: begin
         gen_valid = credit;
-        gen_kind = KIND_BACK;
+        gen_kind  = KIND_BACK;
         if (back_rem_q <= POS_BEAT) begin
-          gen_pos = low_q;
-          gen_base = low_base_q;
+          gen_pos   = low_q;
+          gen_base  = low_base_q;
           gen_count = back_rem_q[COUNT_W-1:0];
-          gen_term = 1'b1;
+          gen_term  = 1'b1;
           if (credit) mode_d = MODE_FORWARD;
         end else begin
-          gen_pos = back_pos_q - POS_BEAT;
+          gen_pos  = back_pos_q - POS_BEAT;
           gen_base = back_base_q - POS_BEAT;
         end
         gen_base_rd = gen_count != COUNT_ZERO;
@@ -291,15 +291,15 @@ module sd_delta_match_read (
       fwd_start_rem_q <= st_base_len - {1'b0, bpos_q} - POS_ONE;
     end
     if (mode_q == MODE_CHECK_LO) begin
-      back_pos_q <= window_start;
+      back_pos_q  <= window_start;
       back_base_q <= base_window_start;
-      back_rem_q <= window_start - low_q;
-      low_base_q <= low_q + {1'b0, bpos_q} - tpos_q;
+      back_rem_q  <= window_start - low_q;
+      low_base_q  <= low_q + {1'b0, bpos_q} - tpos_q;
     end
     if (!cmd_any && mode_q == MODE_BACK && gen_valid && !gen_term) begin
-      back_pos_q <= gen_pos;
+      back_pos_q  <= gen_pos;
       back_base_q <= gen_base;
-      back_rem_q <= back_rem_q - POS_BEAT;
+      back_rem_q  <= back_rem_q - POS_BEAT;
     end
 
     if (!cmd_any && mode_d == MODE_FORWARD && mode_q != MODE_FORWARD) begin
@@ -342,10 +342,10 @@ module sd_delta_match_read (
       mt_twin_rd_addr <= gen_pos;
     end
     for (i = 1; i <= LAT; i = i + 1) begin
-      tok_kind_q[i] <= tok_kind_q[i-1];
-      tok_pos_q[i] <= tok_pos_q[i-1];
+      tok_kind_q[i]  <= tok_kind_q[i-1];
+      tok_pos_q[i]   <= tok_pos_q[i-1];
       tok_count_q[i] <= tok_count_q[i-1];
-      tok_term_q[i] <= tok_term_q[i-1];
+      tok_term_q[i]  <= tok_term_q[i-1];
     end
   end
 
@@ -403,12 +403,12 @@ module sd_delta_match_read (
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (ret_push && ent_wr_q == i[PTR_W-1:0]) begin
-        ent_kind_q[i] <= ret_kind;
-        ent_pos_q[i] <= tok_pos_q[LAT];
+        ent_kind_q[i]  <= ret_kind;
+        ent_pos_q[i]   <= tok_pos_q[LAT];
         ent_count_q[i] <= ret_count;
-        ent_term_q[i] <= ret_term;
+        ent_term_q[i]  <= ret_term;
         ent_event_q[i] <= ret_event;
-        ent_data_q[i] <= ret_data;
+        ent_data_q[i]  <= ret_data;
       end
     end
   end

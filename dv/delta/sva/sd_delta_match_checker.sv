@@ -48,11 +48,17 @@ module sd_delta_match_checker (
 
   // cursor and free position move forward within a job
   a_cursor_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) job_q && $past(job_q) |->
-                   cursor_q >= $past(cursor_q));
+  assert property (@(posedge clk) disable iff (!rst_n) job_q && $past(
+      job_q
+  ) |-> cursor_q >= $past(
+      cursor_q
+  ));
   a_free_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) job_q && $past(job_q) |->
-                   mt_free_pos >= $past(mt_free_pos));
+  assert property (@(posedge clk) disable iff (!rst_n) job_q && $past(
+      job_q
+  ) |-> mt_free_pos >= $past(
+      mt_free_pos
+  ));
   a_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mt_idle |-> mt_free_pos == 17'd0);
   a_base_free_idle :
@@ -84,7 +90,8 @@ module sd_delta_match_checker (
       literal_left_q <= '0;
     end else if (ins_take) begin
       if (mt_ins_kind == SD_DELTA_INS_INSERT) literal_left_q <= mt_ins_length;
-      else if (mt_ins_kind == SD_DELTA_INS_LITERAL) literal_left_q <= literal_left_q - mt_ins_length;
+      else if (mt_ins_kind == SD_DELTA_INS_LITERAL)
+        literal_left_q <= literal_left_q - mt_ins_length;
     end
   end
 

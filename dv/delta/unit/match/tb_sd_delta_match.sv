@@ -4,14 +4,27 @@ module tb_sd_delta_match;
 
   `include "sd_delta_params.vh"
 
-  import "DPI-C" function int tbm_make(input int kind, input int seed, input int param);
+  import "DPI-C" function int tbm_make(
+    input int kind,
+    input int seed,
+    input int param
+  );
   import "DPI-C" function int tbm_base_len();
   import "DPI-C" function int tbm_target_len();
   import "DPI-C" function int tbm_base_byte(input int i);
   import "DPI-C" function int tbm_target_byte(input int i);
-  import "DPI-C" function int tbm_anchors(input int which, input int mask);
-  import "DPI-C" function int tbm_anchor_pos(input int which, input int k);
-  import "DPI-C" function int tbm_anchor_hash(input int which, input int k);
+  import "DPI-C" function int tbm_anchors(
+    input int which,
+    input int mask
+  );
+  import "DPI-C" function int tbm_anchor_pos(
+    input int which,
+    input int k
+  );
+  import "DPI-C" function int tbm_anchor_hash(
+    input int which,
+    input int k
+  );
   import "DPI-C" function int tbm_expect(input int mask);
   import "DPI-C" function int tbm_ins_kind(input int k);
   import "DPI-C" function int tbm_ins_offset(input int k);
@@ -82,35 +95,35 @@ module tb_sd_delta_match;
   logic [  7:0] mt_ins_tag;
 
   sd_delta_match dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tbl_cand_valid (tbl_cand_valid),
-      .tbl_cand_ready (tbl_cand_ready),
-      .tbl_cand_end   (tbl_cand_end),
-      .tbl_cand_tpos  (tbl_cand_tpos),
-      .tbl_cand_bpos  (tbl_cand_bpos),
-      .tbl_cand_window(tbl_cand_window),
-      .tbl_cand_tag   (tbl_cand_tag),
-      .tbl_front_pos  (tbl_front_pos),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbl_cand_valid  (tbl_cand_valid),
+      .tbl_cand_ready  (tbl_cand_ready),
+      .tbl_cand_end    (tbl_cand_end),
+      .tbl_cand_tpos   (tbl_cand_tpos),
+      .tbl_cand_bpos   (tbl_cand_bpos),
+      .tbl_cand_window (tbl_cand_window),
+      .tbl_cand_tag    (tbl_cand_tag),
+      .tbl_front_pos   (tbl_front_pos),
       .mt_base_rd_valid(mt_base_rd_valid),
-      .mt_base_rd_addr(mt_base_rd_addr),
-      .st_base_rd_data(st_base_rd_data),
+      .mt_base_rd_addr (mt_base_rd_addr),
+      .st_base_rd_data (st_base_rd_data),
       .mt_twin_rd_valid(mt_twin_rd_valid),
-      .mt_twin_rd_addr(mt_twin_rd_addr),
-      .st_twin_rd_data(st_twin_rd_data),
-      .st_twin_wpos   (st_twin_wpos),
-      .st_twin_done   (st_twin_done),
-      .st_base_len    (st_base_len),
-      .mt_free_pos    (mt_free_pos),
-      .mt_base_free   (mt_base_free),
-      .mt_idle        (mt_idle),
-      .mt_ins_valid   (mt_ins_valid),
-      .mt_ins_ready   (mt_ins_ready),
-      .mt_ins_kind    (mt_ins_kind),
-      .mt_ins_offset  (mt_ins_offset),
-      .mt_ins_length  (mt_ins_length),
-      .mt_ins_data    (mt_ins_data),
-      .mt_ins_tag     (mt_ins_tag)
+      .mt_twin_rd_addr (mt_twin_rd_addr),
+      .st_twin_rd_data (st_twin_rd_data),
+      .st_twin_wpos    (st_twin_wpos),
+      .st_twin_done    (st_twin_done),
+      .st_base_len     (st_base_len),
+      .mt_free_pos     (mt_free_pos),
+      .mt_base_free    (mt_base_free),
+      .mt_idle         (mt_idle),
+      .mt_ins_valid    (mt_ins_valid),
+      .mt_ins_ready    (mt_ins_ready),
+      .mt_ins_kind     (mt_ins_kind),
+      .mt_ins_offset   (mt_ins_offset),
+      .mt_ins_length   (mt_ins_length),
+      .mt_ins_data     (mt_ins_data),
+      .mt_ins_tag      (mt_ins_tag)
   );
 
   localparam int LITERAL_RUNS[5] = '{4095, 4096, 4097, 4111, 8193};
@@ -168,7 +181,8 @@ module tb_sd_delta_match;
   logic [7:0] tbl_check[0:4095];
   int tbl_bpos[0:4095];
 
-  task automatic build_job(input int kind, input int job_seed, input int param, output int ins_total);
+  task automatic build_job(input int kind, input int job_seed, input int param,
+                           output int ins_total);
     int rc;
     int nb;
     int nt;
@@ -178,7 +192,7 @@ module tb_sd_delta_match;
     if (rc != 0) begin
       fail($sformatf("pair kind %0d seed %0d not built (%0d)", kind, job_seed, rc));
     end
-    base_len = tbm_base_len();
+    base_len   = tbm_base_len();
     target_len = tbm_target_len();
     for (int i = 0; i < base_len; i++) base_mem[i] = 8'(tbm_base_byte(i));
     for (int i = 0; i < target_len; i++) target_mem[i] = 8'(tbm_target_byte(i));
@@ -204,10 +218,10 @@ module tb_sd_delta_match;
       p = tbm_anchor_pos(1, k);
       if (beat_cand[p/8].valid) fail("two anchors in one beat");
       if (tbl_used[h[19:8]] && tbl_check[h[19:8]] == h[27:20]) begin
-        beat_cand[p/8].valid = 1'b1;
+        beat_cand[p/8].valid  = 1'b1;
         beat_cand[p/8].is_end = 1'b0;
-        beat_cand[p/8].tpos = p;
-        beat_cand[p/8].bpos = tbl_bpos[h[19:8]];
+        beat_cand[p/8].tpos   = p;
+        beat_cand[p/8].bpos   = tbl_bpos[h[19:8]];
         for (int j = 0; j < 16; j++) beat_cand[p/8].window[8*j+:8] = target_mem[p-15+j];
       end
     end
@@ -218,15 +232,15 @@ module tb_sd_delta_match;
     ins_total = count;
     for (int k = 0; k < count; k++) begin
       ins_t x;
-      int len;
-      int at;
+      int   len;
+      int   at;
       len = tbm_ins_length(k);
       at = tbm_ins_offset(k);
       x.data = '0;
       x.offset = '0;
       x.length = 17'(len);
       if (tbm_ins_kind(k) == 0) begin
-        x.kind = SD_DELTA_INS_COPY;
+        x.kind   = SD_DELTA_INS_COPY;
         x.offset = 16'(at);
         expected.push_back(x);
       end else begin
@@ -234,10 +248,10 @@ module tb_sd_delta_match;
         expected.push_back(x);
         for (int j = 0; j < len; j += 8) begin
           ins_t lit;
-          lit.kind = SD_DELTA_INS_LITERAL;
+          lit.kind   = SD_DELTA_INS_LITERAL;
           lit.offset = '0;
           lit.length = 17'((len - j) < 8 ? len - j : 8);
-          lit.data = '0;
+          lit.data   = '0;
           for (int l = 0; l < 8 && j + l < len; l++) lit.data[8*l+:8] = target_mem[at+j+l];
           expected.push_back(lit);
         end
@@ -245,10 +259,10 @@ module tb_sd_delta_match;
     end
     begin
       ins_t e;
-      e.kind = SD_DELTA_INS_END;
+      e.kind   = SD_DELTA_INS_END;
       e.offset = '0;
       e.length = '0;
-      e.data = '0;
+      e.data   = '0;
       expected.push_back(e);
     end
     expect_index = 0;
@@ -285,8 +299,9 @@ module tb_sd_delta_match;
       end
       if (mt_twin_rd_valid) begin
         if (mt_twin_rd_addr < mt_free_pos || mt_twin_rd_addr >= st_twin_wpos) begin
-          fail($sformatf("target read at %0d outside %0d to %0d", mt_twin_rd_addr, mt_free_pos,
-                         st_twin_wpos));
+          fail($sformatf(
+               "target read at %0d outside %0d to %0d", mt_twin_rd_addr, mt_free_pos, st_twin_wpos
+               ));
         end
       end
     end
@@ -322,10 +337,10 @@ module tb_sd_delta_match;
     cycle <= cycle + 1;
     if (!rst_n) begin
       tbl_cand_valid <= 1'b0;
-      st_twin_wpos <= '0;
-      st_twin_done <= 1'b0;
-      tbl_front_pos <= '0;
-      mt_ins_ready <= 1'b0;
+      st_twin_wpos   <= '0;
+      st_twin_done   <= 1'b0;
+      tbl_front_pos  <= '0;
+      mt_ins_ready   <= 1'b0;
       wpos = 0;
       done = 1'b0;
       front = 0;
@@ -346,10 +361,10 @@ module tb_sd_delta_match;
         front = b * 8 + 8 > target_len ? target_len : b * 8 + 8;
         if (b == beats_total - 1) begin
           entry_t e;
-          e.valid = 1'b1;
+          e.valid  = 1'b1;
           e.is_end = 1'b1;
-          e.tpos = target_len;
-          e.bpos = 0;
+          e.tpos   = target_len;
+          e.bpos   = 0;
           e.window = '0;
           cand_queue.push_back(e);
         end
@@ -366,7 +381,7 @@ module tb_sd_delta_match;
 
       // next beat, held as the store and the table hold it
       if (feed_go && !feeding) begin
-        feeding = 1'b1;
+        feeding   = 1'b1;
         next_beat = 0;
       end
       if (feeding && next_beat < beats_total && $urandom_range(99) < feed_pct) begin
@@ -382,7 +397,7 @@ module tb_sd_delta_match;
         if (!hold) begin
           flight_t t;
           t.taken = cycle;
-          t.beat = next_beat;
+          t.beat  = next_beat;
           flight.push_back(t);
           if (next_beat == 0) begin
             wpos = 0;
@@ -407,11 +422,11 @@ module tb_sd_delta_match;
         tbl_cand_bpos <= 'x;
         tbl_cand_window <= 'x;
       end
-      tbl_cand_tag <= 8'(job_tag);
-      st_twin_wpos <= 17'(wpos);
-      st_twin_done <= done;
+      tbl_cand_tag  <= 8'(job_tag);
+      st_twin_wpos  <= 17'(wpos);
+      st_twin_done  <= done;
       tbl_front_pos <= 17'(front);
-      mt_ins_ready <= $urandom_range(99) < ready_pct;
+      mt_ins_ready  <= $urandom_range(99) < ready_pct;
     end
   end
 
@@ -422,8 +437,8 @@ module tb_sd_delta_match;
         fail($sformatf("instruction kind %0d after the END", mt_ins_kind));
       end else begin
         ins_t x;
-        bit bad;
-        x = expected[expect_index];
+        bit   bad;
+        x   = expected[expect_index];
         bad = mt_ins_kind != x.kind || mt_ins_tag != 8'(job_tag);
         if (x.kind != SD_DELTA_INS_END && mt_ins_length != x.length) bad = 1'b1;
         if (x.kind == SD_DELTA_INS_COPY && mt_ins_offset != x.offset) bad = 1'b1;
@@ -431,11 +446,21 @@ module tb_sd_delta_match;
         if (bad) begin
           fail($sformatf(
                "transfer %0d: kind %0d offset %0d length %0d data %h tag %0d, expected kind %0d offset %0d length %0d data %h tag %0d",
-               expect_index, mt_ins_kind, mt_ins_offset, mt_ins_length, mt_ins_data, mt_ins_tag,
-               x.kind, x.offset, x.length, x.data, job_tag));
+               expect_index,
+               mt_ins_kind,
+               mt_ins_offset,
+               mt_ins_length,
+               mt_ins_data,
+               mt_ins_tag,
+               x.kind,
+               x.offset,
+               x.length,
+               x.data,
+               job_tag
+               ));
         end
         if (x.kind == SD_DELTA_INS_END) begin
-          end_seen = 1'b1;
+          end_seen   = 1'b1;
           job_cycles = cycle - job_first_cycle;
         end
         expect_index++;
@@ -465,15 +490,17 @@ module tb_sd_delta_match;
     while (!end_seen) begin
       @(negedge clk);
       if (cycle > limit) begin
-        $display("SD_TEST_RESULT: FAIL %s hang in job %0d (kind %0d, param %0d) at transfer %0d of %0d",
-                 test_name, jobs_run, kind, param, expect_index, expected.size());
+        $display(
+            "SD_TEST_RESULT: FAIL %s hang in job %0d (kind %0d, param %0d) at transfer %0d of %0d",
+            test_name, jobs_run, kind, param, expect_index, expected.size());
         $finish;
       end
     end
     total_cycles += job_cycles;
     total_bytes += target_len;
-    $display("job %0d kind %0d param %0d: base %0d target %0d instructions %0d transfers %0d cycles %0d",
-             jobs_run, kind, param, base_len, target_len, ins_total, expect_index, job_cycles);
+    $display(
+        "job %0d kind %0d param %0d: base %0d target %0d instructions %0d transfers %0d cycles %0d",
+        jobs_run, kind, param, base_len, target_len, ins_total, expect_index, job_cycles);
     jobs_run++;
   endtask
 
@@ -604,7 +631,7 @@ module tb_sd_delta_match;
 
       // 1% single-byte substitutions, reported only
       total_cycles = 0;
-      total_bytes = 0;
+      total_bytes  = 0;
       run_jobs(PAIR_SUBSTITUTE, 82, 8);
       $display("match_rate: 1%% substitutions, %0.1f cycles per job", real'(total_cycles) / 8.0);
     end
