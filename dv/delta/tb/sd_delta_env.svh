@@ -11,7 +11,9 @@
 //                            one APB4 access each, with the PSLVERR seen
 //   enable(mask, limit)      wait for STATUS.IDLE with ENABLE clear, write
 //                            ANCHOR_MASK and DELTA_LIMIT (model too), set
-//                            CTRL.ENABLE and wait for STATUS.CLEARING to clear
+//                            CTRL.ENABLE and wait for STATUS.CLEARING to clear;
+//                            a base part waiting for its target keeps the block
+//                            busy, so call it with the input drained
 //   send_part(is_base, tag, bytes, keep, seg, keeps)
 //                            queue one part on s_axis; the beats go to the model
 //                            as they are accepted
@@ -120,20 +122,18 @@ class sd_delta_env;
   endtask
 
   task enable(int mask = SD_DELTA_ANCHOR_MASK_RESET, int limit = SD_DELTA_LIMIT_RESET);
-    bit [31:0] value;
+    bit refused;
     apb.write_ok(SD_DELTA_REG_CTRL, 0);
     wait_status(SD_DELTA_STATUS_IDLE, 1'b1, 100000, "STATUS.IDLE still clear");
-    apb.write_ok(SD_DELTA_REG_ANCHOR_MASK, 32'(mask));
-    apb.write_ok(SD_DELTA_REG_DELTA_LIMIT, 32'(limit));
-    anchor_mask = mask;
-    delta_limit = limit;
-    sd_dm_config(mask, limit);
+    apb.write(SD_DELTA_REG_ANCHOR_MASK, 32'(mask), refused);
+    if (refused) error($sformatf("ANCHOR_MASK write of %02h refused", mask));
+    else anchor_mask = mask;
+    apb.write(SD_DELTA_REG_DELTA_LIMIT, 32'(limit), refused);
+    if (refused) error($sformatf("DELTA_LIMIT write of %0d refused", limit));
+    else delta_limit = limit;
+    sd_dm_config(anchor_mask, delta_limit);
     apb.write_ok(SD_DELTA_REG_CTRL, 32'h1 << SD_DELTA_CTRL_ENABLE);
     wait_status(SD_DELTA_STATUS_CLEARING, 1'b0, 1000, "STATUS.CLEARING still set");
-  endtask
-
-  task disable_input();
-    apb.write_ok(SD_DELTA_REG_CTRL, 0);
   endtask
 
   // Input
@@ -228,13 +228,14 @@ class sd_delta_env;
   task finish();
     wait_done();
     if (vif.rst_n) begin
-      bit [31:0] status;
       check_counters();
       wait_status(SD_DELTA_STATUS_IDLE, 1'b1, 10000, "STATUS.IDLE clear at the end");
     end
     note($sformatf("%0d records and %0d deltas checked, %0d delta bytes, %0d input bytes in %0d cycles",
                    sb.records_checked, sb.deltas_checked, sb.delta_bytes_checked,
                    source.bytes_accepted, vif.cycle));
+    note($sformatf("last delta beats by bytes kept %p, status bits set %p", sb.last_keep_seen,
+                   sb.status_seen));
     finish_test();
   endtask
 endclass

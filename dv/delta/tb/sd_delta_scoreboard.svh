@@ -26,7 +26,6 @@ class sd_delta_scoreboard;
   int             record_job;
   int             record_beat;
   bit [63:0]      record_data     [SD_DELTA_RECORD_BEATS];
-  bit             record_bad;
 
   // delta side: the job being checked (-1 between deltas) and the next job to look at
   int             delta_job;
@@ -62,7 +61,6 @@ class sd_delta_scoreboard;
     record_beats.delete();
     record_job = 0;
     record_beat = 0;
-    record_bad = 0;
     delta_job = -1;
     delta_scan = 0;
     delta_pos = 0;
@@ -242,15 +240,13 @@ class sd_delta_scoreboard;
       if (beat.data != want) begin
         error($sformatf("record beat %0d of %s:%s", record_beat, job_text(record_job),
                         field_text(record_beat, beat.data, want)));
-        record_bad = 1;
       end
       record_data[record_beat] = beat.data;
       record_beat++;
       if (record_beat == SD_DELTA_RECORD_BEATS) begin
         record_closed(beat.cycle);
         record_beat = 0;
-        record_bad = 0;
-        record_job++;
+            record_job++;
       end
     end
   endfunction

@@ -777,13 +777,16 @@ class sd_delta_data_tests;
         3: void'(delta_job(x, edit(x, $urandom_range(3, 0) * 4, 8)));
         4: void'(delta_job(cat(x, fill(size, 8'($urandom))), edit(cat(x, fill(size, 8'h00)), 3)));
         5: if (size > 8) void'(delta_job(x, slice(x, $urandom_range(7, 1), size - 8)));
+           else void'(sketch_job(x));
         6: if (size > 0) void'(delta_job(x, shuffled(x, $urandom_range(6, 1))));
+           else void'(sketch_job(x));
         7: void'(delta_job(x, edit(x, size / 100, 1)));
         8: begin
           bytes_t y = periodic(size, $urandom_range(64, 1));
           void'(delta_job(y, edit(y, $urandom_range(4, 0), 4)));
         end
         9: if (size > 0) void'(delta_job(slice(x, 0, $urandom_range(size, 1)), x));
+           else void'(sketch_job(x));
         10: void'(delta_job(x, cat(random_bytes($urandom_range(9, 0)), edit(x, 2, 16))));
         default: void'(delta_job(x, edit(x, $urandom_range(8, 1))));
       endcase
@@ -906,7 +909,10 @@ class sd_delta_data_tests;
           mixed_jobs(1, 3000);
         end else if (pick < 85) void'(sketch_job(empty));
         else if (pick < 90) void'(delta_job(random_bytes($urandom_range(500, 1)), empty));
-        else if (pick < 93) void'(env.send_part(1'b1, 8'h00, random_bytes($urandom_range(80000, 65530))));
+        else if (pick < 93) begin
+          void'(env.send_part(1'b1, 8'h00, random_bytes($urandom_range(80000, 65530))));
+          mixed_jobs(1, 3000);
+        end
         else begin
           bytes_t x = random_bytes($urandom_range(8000, 100));
           void'(delta_job(cat(x, x), edit(cat(x, x), 2)));
