@@ -127,6 +127,8 @@ module tb_sd_delta_match;
   );
 
   localparam int LITERAL_RUNS[5] = '{4095, 4096, 4097, 4111, 8193};
+  localparam int RUN_EDITS[8] = '{1000, 2990, 3000, 3001, 4500, 5999, 6000, 7000};
+  localparam int RUN_EDITS_END[6] = '{3000, 4090, 4096, 6000, 8180, 8191};
 
   // test state
   string test_name;
@@ -468,6 +470,39 @@ module tb_sd_delta_match;
     end
   end
 
+  // Decisions seen inside the unit, so a test can show that it reached the
+  // case it was written for.
+  int seen_resume = 0;
+  int seen_false = 0;
+  int seen_to_cursor = 0;
+  int seen_to_base_zero = 0;
+  int seen_flush_front = 0;
+  int seen_flush_cand = 0;
+  int seen_flush_end = 0;
+  int seen_retire = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.act_valid && dut.act_code == 3'd6) seen_resume++;
+      if (dut.phase_q == 2'd1 && dut.cmd_kill) seen_false++;
+      if (dut.phase_q == 2'd1 && dut.phase_d == 2'd3) seen_to_cursor++;
+      if (dut.phase_q == 2'd1 && dut.cmd_literal && !dut.back_event && dut.read_head_term) begin
+        seen_to_base_zero++;
+      end
+      if (dut.phase_q == 2'd0 && dut.cmd_literal && dut.run_d == 2'd0) begin
+        if (!dut.cand_valid_q) seen_flush_front++;
+        else if (dut.cand_end_q) seen_flush_end++;
+        else seen_flush_cand++;
+      end
+      if (dut.phase_q == 2'd3 && dut.cand_pop) seen_retire++;
+    end
+  end
+
+  task automatic expect_seen(input string what, input int count);
+    $display("%s: %0d", what, count);
+    if (count == 0) fail($sformatf("the test never reached: %s", what));
+  endtask
+
   // jobs
   int jobs_run = 0;
   longint total_cycles = 0;
@@ -558,13 +593,10 @@ module tb_sd_delta_match;
         run_jobs(PAIR_SMALL, 64, 20);
       end
       "match_runs": begin
-        // one byte changed before, inside and after a run of one value
-        run_job(PAIR_RUN_EDIT, 3000, ins_total);
-        run_job(PAIR_RUN_EDIT, 4090, ins_total);
-        run_job(PAIR_RUN_EDIT, 4096, ins_total);
-        run_job(PAIR_RUN_EDIT, 6000, ins_total);
-        run_job(PAIR_RUN_EDIT, 8180, ins_total);
-        run_job(PAIR_RUN_EDIT, 8191, ins_total);
+        // one byte changed before, inside and after a run of one value in
+        // the middle of the base, then with the run at the base end
+        foreach (RUN_EDITS[i]) run_job(PAIR_RUN_EDIT, RUN_EDITS[i], ins_total);
+        foreach (RUN_EDITS_END[i]) run_job(PAIR_RUN_EDIT, 8192 + RUN_EDITS_END[i], ins_total);
       end
       "match_literals": begin
         foreach (LITERAL_RUNS[i]) begin
@@ -618,6 +650,25 @@ module tb_sd_delta_match;
       end
     endcase
 
+    case (test_name)
+      "match_basic": begin
+        expect_seen("same-diagonal resumes", seen_resume);
+        expect_seen("retired candidates", seen_retire);
+      end
+      "match_runs", "match_subst1": expect_seen("same-diagonal resumes", seen_resume);
+      "match_literals": begin
+        expect_seen("false candidates", seen_false);
+        expect_seen("flushes on the front position", seen_flush_front);
+        // with a slow feed the front position passes first
+        if (feed_pct == 100) expect_seen("flushes on a candidate", seen_flush_cand);
+        expect_seen("flushes at the target end", seen_flush_end);
+      end
+      "match_ends": begin
+        expect_seen("backward compares to the cursor", seen_to_cursor);
+        expect_seen("backward compares to base position 0", seen_to_base_zero);
+      end
+      default: ;
+    endcase
     $display("%s: %0d jobs, %0d target bytes in %0d cycles from first beat to END", test_name,
              jobs_run, total_bytes, total_cycles);
     if (test_name == "match_rate") begin

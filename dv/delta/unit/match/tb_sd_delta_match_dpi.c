@@ -208,12 +208,18 @@ int tbm_make(int kind, int seed, int param)
         break;
     }
     case PAIR_RUN_EDIT: {
-        /* 4 KiB random then 4 KiB of one value, one byte changed at param */
+        /* one byte changed at param % 8192; from param 8192 on the run of one
+         * value ends the base (4 KiB random, 4 KiB run), below it the run
+         * sits at 3,000 to 6,000 between random bytes */
+        int at = param % 8192;
         base_len = 8192;
-        fill(base, 4096);
-        memset(base + 4096, 0x5A, 4096);
+        fill(base, base_len);
+        if (param >= 8192)
+            memset(base + 4096, 0x5A, 4096);
+        else
+            memset(base + 3000, 0x5A, 3000);
         put(base, base_len);
-        target[param] = (uint8_t)(target[param] ^ 0x81);
+        target[at] = (uint8_t)(target[at] ^ 0x81);
         break;
     }
     case PAIR_LITERAL_RUN: {
