@@ -79,6 +79,8 @@ module sd_delta_match_read (
   localparam [2:0] MODE_LITERAL = 3'd5;
 
   localparam [POS_W-1:0] POS_BEAT = SD_DELTA_BEAT_BYTES[POS_W-1:0];
+  localparam integer BEAT_M1 = SD_DELTA_BEAT_BYTES - 1;
+  localparam [POS_W-1:0] POS_BEAT_M1 = BEAT_M1[POS_W-1:0];
   localparam [POS_W-1:0] POS_ONE = 1;
   localparam integer WINDOW_M1 = SD_DELTA_WINDOW - 1;
   localparam [POS_W-1:0] POS_WINDOW_M1 = WINDOW_M1[POS_W-1:0];
@@ -201,7 +203,7 @@ module sd_delta_match_read (
     case (mode_q)
       MODE_CHECK_HI: begin
         gen_valid = credit;
-        gen_base = {1'b0, bpos_q} - 17'd7;
+        gen_base = {1'b0, bpos_q} - POS_BEAT_M1;
         gen_base_rd = 1'b1;
         if (credit) mode_d = MODE_CHECK_LO;
       end
