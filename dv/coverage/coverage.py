@@ -132,6 +132,12 @@ def scope_of(name):
     return "index"
 
 
+# The delta engine is a block of its own with its own benches, and these runs
+# never compile it, so its sources are left out of this report.
+def sd_top_source(path):
+    return not (path.startswith("rtl/delta/") or path == "rtl/sd_delta.v")
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -239,7 +245,7 @@ def main():
 
     # figures
     files = sorted({key for scope, key, _ in tally if scope == "all" and key.startswith("rtl/")})
-    silent = sorted(set(glob.glob("rtl/**/*.v", recursive=True)) - set(files))
+    silent = sorted(set(filter(sd_top_source, glob.glob("rtl/**/*.v", recursive=True))) - set(files))
     units = sorted({key for scope, key, _ in tally if scope == "all" and key.startswith("unit ")})
 
     def row(scope, key):
@@ -302,7 +308,7 @@ def main():
                         problems.append(f"cover point {name} was never reached on the {build} build")
 
     # checks
-    for folder in sorted({unit_of(path) for path in glob.glob("rtl/*/*.v")}):
+    for folder in sorted({unit_of(path) for path in filter(sd_top_source, glob.glob("rtl/*/*.v"))}):
         if "unit " + folder not in units:
             problems.append(f"unit {folder} has no coverage points")
     for scope in ("all",) + BUILDS:
