@@ -659,8 +659,11 @@ module tb_sd_delta_match;
       "match_literals": begin
         expect_seen("false candidates", seen_false);
         expect_seen("flushes on the front position", seen_flush_front);
-        // with a slow feed the front position passes first
-        if (feed_pct == 100) expect_seen("flushes on a candidate", seen_flush_cand);
+        // The front position passes first unless the unit is still busy
+        // with earlier literals when a later candidate arrives, which a slow
+        // emit side makes certain.
+        if (ready_pct <= 50) expect_seen("flushes on a candidate", seen_flush_cand);
+        else $display("flushes on a candidate: %0d", seen_flush_cand);
         expect_seen("flushes at the target end", seen_flush_end);
       end
       "match_ends": begin
