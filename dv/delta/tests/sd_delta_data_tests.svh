@@ -565,6 +565,99 @@ class sd_delta_data_tests;
     end
   endtask
 
+  // A match whose first window starts exactly k bytes into the target, for k
+  // around the 4,096-byte flush: the literals before it are exactly k bytes.
+  task flush_edges();
+    int runs[] = '{4094, 4095, 4096, 4097, 8191, 8192, 8193};
+    foreach (runs[i]) begin
+      int k = runs[i];
+      bit placed = 0;
+      for (int attempt = 0; attempt < 400 && !placed; attempt++) begin
+        bytes_t x = random_bytes(4096);
+        bytes_t target = cat(random_bytes(k), x);
+        int pos[$], hash[$];
+        void'(anchors_of(target, SD_DELTA_ANCHOR_MASK_RESET, pos, hash));
+        foreach (pos[a])
+          if (pos[a] == k + SD_DELTA_WINDOW - 1) placed = 1;
+        if (placed) begin
+          bit [7:0] tag = delta_job(x, target);
+          env.wait_done();
+          expect_record(tag, $sformatf("%0d literals, then a window at %0d", k, k), 1, literal_inserts(k),
+                        literal_bytes(k) + SD_DELTA_COPY_HDR);
+        end
+      end
+      if (!placed) error($sformatf("no target with an anchor at %0d found", k + SD_DELTA_WINDOW - 1));
+    end
+  endtask
+
+  // The same-diagonal resume needs 16 more bytes in the target and in the
+  // base, so substitutions near either end are placed byte by byte.
+  task resume_edges();
+    bytes_t x = random_bytes(4096);
+    bytes_t longer = cat(x, random_bytes(64));
+    for (int back = 24; back >= 1; back--) begin
+      bit [7:0] tag;
+      int place = x.size() - back;
+      tag = delta_job(x, substitute(x, place), back % 2);
+      env.wait_done();
+      if (back > SD_DELTA_WINDOW)
+        expect_record(tag, $sformatf("substitution %0d bytes before the end", back), 2, 1,
+                      2 * SD_DELTA_COPY_HDR + 3);
+      else
+        expect_record(tag, $sformatf("substitution %0d bytes before the end", back), 1, 1,
+                      SD_DELTA_COPY_HDR + SD_DELTA_INSERT_HDR + back);
+      void'(delta_job(x, substitute(longer, place), back % 2));
+      void'(delta_job(longer, substitute(x, place), back % 2));
+    end
+
+    // two substitutions closer than a window
+    for (int gap = 1; gap <= 20; gap++)
+      void'(delta_job(x, substitute(substitute(x, 2000), 2000 + gap), gap % 2));
+
+    // substitutions every 17 to 20 bytes
+    for (int step = 17; step <= 20; step++) begin
+      bytes_t y = x;
+      for (int place = 1000; place < 3000; place += step) y = substitute(y, place);
+      void'(delta_job(x, y));
+    end
+    env.wait_done();
+  endtask
+
+  // A COPY of exactly 16 bytes: one anchor window of the base between literals
+  task min_match();
+    int found = 0;
+    for (int attempt = 0; attempt < 200 && found < 6; attempt++) begin
+      bytes_t x = random_bytes(8192);
+      int bpos[$], bhash[$], tpos[$], thash[$];
+      int owner[int];
+      void'(anchors_of(x, SD_DELTA_ANCHOR_MASK_RESET, bpos, bhash));
+      foreach (bpos[i]) owner[(bhash[i] >> SD_DELTA_INDEX_LSB) & 12'hFFF] = bpos[i];
+      foreach (bpos[i]) begin
+        int q = bpos[i];
+        bytes_t head, tail, target;
+        bit placed = 0;
+        if (owner[(bhash[i] >> SD_DELTA_INDEX_LSB) & 12'hFFF] != q || q < 16 || q > 8100) continue;
+        head = random_bytes(100 + found);
+        tail = random_bytes(100);
+        head[head.size()-1] = x[q-16] ^ 8'h01;
+        tail[0] = x[q+1] ^ 8'h01;
+        target = cat(cat(head, slice(x, q - 15, 16)), tail);
+        void'(anchors_of(target, SD_DELTA_ANCHOR_MASK_RESET, tpos, thash));
+        foreach (tpos[a]) if (tpos[a] == head.size() + 15) placed = 1;
+        if (!placed) continue;
+        begin
+          bit [7:0] tag = delta_job(x, target, found % 2);
+          env.wait_done();
+          expect_record(tag, $sformatf("16-byte match of base position %0d", q - 15), 1, 2,
+                        SD_DELTA_COPY_HDR + literal_bytes(head.size()) + literal_bytes(100));
+        end
+        found++;
+        break;
+      end
+    end
+    if (found < 6) error($sformatf("only %0d 16-byte matches placed", found));
+  endtask
+
   // D3: a sketch job after a delta job of the same base must not use it, and a
   // too-long base leaves a sketch job
   task sketch_after_delta();
@@ -990,6 +1083,18 @@ class sd_delta_data_tests;
       "backpressure": begin
         start();
         backpressure();
+      end
+      "flush_edges": begin
+        start();
+        flush_edges();
+      end
+      "resume_edges": begin
+        start();
+        resume_edges();
+      end
+      "min_match": begin
+        start();
+        min_match();
       end
       "overlap": begin
         start();
