@@ -50,6 +50,7 @@ module tb_sd_delta_match;
   localparam int PAIR_EDITS = 16;
   localparam int PAIR_LONG = 17;
   localparam int PAIR_SMALL = 18;
+  localparam int PAIR_SUBSTITUTE_MIDDLE = 19;
 
   localparam int MASK = 'h0F;
   localparam int LAT = SD_DELTA_STORE_RD_LAT;
@@ -618,8 +619,8 @@ module tb_sd_delta_match;
       end
       "match_subst1": begin
         // one substituted byte in an 8 KiB target is COPY, INSERT, COPY
-        for (int j = 0; j < 4; j++) begin
-          run_job(PAIR_SUBSTITUTE, 1, ins_total);
+        for (int j = 0; j < 8; j++) begin
+          run_job(PAIR_SUBSTITUTE_MIDDLE, 8192, ins_total);
           if (ins_total != 3) fail($sformatf("one substitution gave %0d instructions", ins_total));
         end
       end

@@ -29,6 +29,7 @@ enum {
     PAIR_EDITS = 16,
     PAIR_LONG = 17,
     PAIR_SMALL = 18,
+    PAIR_SUBSTITUTE_MIDDLE = 19,
 };
 
 static uint8_t base[PART_MAX];
@@ -296,6 +297,15 @@ int tbm_make(int kind, int seed, int param)
         fill(base, base_len);
         edit(param, 64, 7);
         break;
+    case PAIR_SUBSTITUTE_MIDDLE: {
+        /* one byte changed away from both ends, with anchors on either side */
+        int at = 1024 + below(param > 2048 ? param - 2048 : 1);
+        base_len = param;
+        fill(base, base_len);
+        put(base, base_len);
+        target[at] = (uint8_t)(target[at] ^ (1 + below(255)));
+        break;
+    }
     case PAIR_SMALL:
         base_len = 1 + below(200);
         fill(base, base_len);
