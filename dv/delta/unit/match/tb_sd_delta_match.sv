@@ -508,6 +508,7 @@ module tb_sd_delta_match;
   int jobs_run = 0;
   longint total_cycles = 0;
   longint total_bytes = 0;
+  longint total_copies = 0;
 
   task automatic run_job(input int kind, input int param, output int ins_total);
     longint limit;
@@ -534,6 +535,7 @@ module tb_sd_delta_match;
     end
     total_cycles += job_cycles;
     total_bytes += target_len;
+    foreach (expected[k]) if (expected[k].kind == SD_DELTA_INS_COPY) total_copies++;
     $display(
         "job %0d kind %0d param %0d: base %0d target %0d instructions %0d transfers %0d cycles %0d",
         jobs_run, kind, param, base_len, target_len, ins_total, expect_index, job_cycles);
@@ -682,6 +684,8 @@ module tb_sd_delta_match;
       per_job = real'(total_cycles) / jobs_run;
       $display("match_rate: %0.1f cycles per job, %0.2f target bytes per cycle", per_job,
                real'(total_bytes) / real'(total_cycles));
+      $display("match_rate: %0.1f cycles per COPY beyond 8 bytes per cycle",
+               (real'(total_cycles) - real'(total_bytes) / 8.0) / real'(total_copies));
       if (per_job > 1024.0 + 290.0) fail($sformatf("%0.1f cycles per 8 KiB job", per_job));
 
       // 1% single-byte substitutions, reported only
