@@ -214,7 +214,7 @@ module sd_delta_table (
   wire s2_end = s2_delta_q && s2_last_q;
 
   // candidate queue, a candidate and an end entry can enter together
-  reg q_end_q[0:DEPTH-1];
+  reg [DEPTH-1:0] q_end_q;
   reg [POS_W-1:0] q_tpos_q[0:DEPTH-1];
   reg [BPOS_W-1:0] q_bpos_q[0:DEPTH-1];
   reg [WINDOW_W-1:0] q_window_q[0:DEPTH-1];
@@ -231,7 +231,16 @@ module sd_delta_table (
       q_wr_q <= {PTR_W{1'b0}};
       q_rd_q <= {PTR_W{1'b0}};
       q_level_q <= {LEVEL_W{1'b0}};
+      q_end_q <= {DEPTH{1'b0}};
     end else begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (s2_hit && q_wr_q == i[PTR_W-1:0]) begin
+          q_end_q[i] <= 1'b0;
+        end
+        if (s2_end && q_end_slot == i[PTR_W-1:0]) begin
+          q_end_q[i] <= 1'b1;
+        end
+      end
       q_wr_q <= q_wr_q + q_push_count[PTR_W-1:0];
       if (q_pop) begin
         q_rd_q <= q_rd_q + PTR_ONE;
@@ -243,15 +252,13 @@ module sd_delta_table (
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (s2_hit && q_wr_q == i[PTR_W-1:0]) begin
-        q_end_q[i] <= 1'b0;
-        q_tpos_q[i] <= {1'b0, s2_hit_pos_q};
-        q_bpos_q[i] <= s2_entry[BPOS_W-1:0];
+        q_tpos_q[i]   <= {1'b0, s2_hit_pos_q};
+        q_bpos_q[i]   <= s2_entry[BPOS_W-1:0];
         q_window_q[i] <= s2_window_q;
       end
       if (s2_end && q_end_slot == i[PTR_W-1:0]) begin
-        q_end_q[i] <= 1'b1;
-        q_tpos_q[i] <= s2_front_q;
-        q_bpos_q[i] <= {BPOS_W{1'b0}};
+        q_tpos_q[i]   <= s2_front_q;
+        q_bpos_q[i]   <= {BPOS_W{1'b0}};
         q_window_q[i] <= {WINDOW_W{1'b0}};
       end
     end
