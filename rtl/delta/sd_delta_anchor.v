@@ -41,6 +41,7 @@ module sd_delta_anchor (
   localparam integer BYTE_W = 8;
   localparam integer LANES = SD_DELTA_BEAT_BYTES;
   localparam integer LANE_W = 3;
+  localparam integer T_ENTRIES = 1 << BYTE_W;
   localparam integer HIST = SD_DELTA_WINDOW - 1;
   localparam integer SPAN = HIST + LANES;
   localparam integer HW = SD_DELTA_HASH_W;
@@ -57,10 +58,54 @@ module sd_delta_anchor (
     ing_data, ing_count, ing_pos, ing_first, ing_last, ing_base, ing_delta, ing_tag
   };
 
+  // Column k of T (bit k of every word) at bits 256k + 255 to 256k. The
+  // lookup is written as a decode and one AND-OR per bit, because a case or a
+  // constant array indexed by the byte is turned into a ROM that the flow
+  // refuses.
+  function [HW*T_ENTRIES-1:0] t_columns;
+    input integer entries;
+    integer value;
+    integer column;
+    reg [HW-1:0] word;
+    begin
+      t_columns = {(HW * T_ENTRIES) {1'b0}};
+      for (value = 0; value < entries; value = value + 1) begin
+        word = sd_delta_t(value[BYTE_W-1:0]);
+        for (column = 0; column < HW; column = column + 1) begin
+          t_columns[T_ENTRIES*column+value] = word[column];
+        end
+      end
+    end
+  endfunction
+
+  localparam [HW*T_ENTRIES-1:0] T_COLUMNS = t_columns(T_ENTRIES);
+
   // s1: table words of the beat
   reg s1_valid_q;
   reg [BEAT_FIELDS_W-1:0] s1_fields_q;
   reg [HW-1:0] s1_word_q[0:LANES-1];
+
+  reg [T_ENTRIES-1:0] byte_decode[0:LANES-1];
+  always @* begin : b_decode
+    integer i;
+    integer value;
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (value = 0; value < T_ENTRIES; value = value + 1) begin
+        byte_decode[i][value] = ing_data[BYTE_W*i+:BYTE_W] == value[BYTE_W-1:0];
+      end
+    end
+  end
+
+  wire [HW-1:0] lane_word[0:LANES-1];
+  genvar lane;
+  genvar bit_num;
+  generate
+    for (bit_num = 0; bit_num < HW; bit_num = bit_num + 1) begin : g_t_bit
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign lane_word[lane][bit_num] = |(byte_decode[lane] & T_COLUMNS[T_ENTRIES*bit_num+:T_ENTRIES]);
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +120,7 @@ module sd_delta_anchor (
     if (advance) begin
       s1_fields_q <= ing_fields;
       for (i = 0; i < LANES; i = i + 1) begin
-        s1_word_q[i] <= sd_delta_t(ing_data[BYTE_W*i+:BYTE_W]);
+        s1_word_q[i] <= lane_word[i];
       end
     end
   end
