@@ -566,8 +566,10 @@ its own access phase, and a write takes effect at the end of its access phase.
      - bits 63:32 as captured by the last LO read of any counter
 
 STATUS.IDLE is set when CLEARING is clear and nothing is in the block: no open
-part, no job whose record has not left, no delta beat waiting. It does not
-depend on CTRL.ENABLE.
+part, no job whose record has not left, no delta beat waiting. A job starts
+with its first part, so a base part that has ended keeps IDLE clear until the
+record of its job has left. Software therefore never changes the configuration
+between a base and its target. IDLE does not depend on CTRL.ENABLE.
 
 The registers marked config are written only while CTRL.ENABLE is clear and
 STATUS.IDLE is set. PSLVERR is returned, and the access has no effect, for:
