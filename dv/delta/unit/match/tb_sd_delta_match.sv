@@ -137,6 +137,7 @@ module tb_sd_delta_match;
   int errors = 0;
   int feed_pct;
   int ready_pct;
+  int dup_pct = 0;
   longint cycle = 0;
 
   task automatic fail(input string reason);
@@ -361,6 +362,9 @@ module tb_sd_delta_match;
         int b;
         b = flight[0].beat;
         if (beat_cand[b].valid) cand_queue.push_back(beat_cand[b]);
+        // A repeated candidate changes no instruction, because the first one
+        // leaves the cursor past its window or is dropped for the same reason.
+        if (beat_cand[b].valid && $urandom_range(99) < dup_pct) cand_queue.push_back(beat_cand[b]);
         front = b * 8 + 8 > target_len ? target_len : b * 8 + 8;
         if (b == beats_total - 1) begin
           entry_t e;
@@ -392,7 +396,8 @@ module tb_sd_delta_match;
         bit hold;
         claims = 0;
         foreach (flight[f]) begin
-          claims += int'(beat_cand[flight[f].beat].valid) + int'(flight[f].beat == beats_total - 1);
+          claims += 2 * int'(beat_cand[flight[f].beat].valid) +
+              int'(flight[f].beat == beats_total - 1);
         end
         hold = cand_queue.size() + claims > QUEUE_ROOM;
         if (next_beat == 0 && !mt_idle) hold = 1'b1;
@@ -481,6 +486,7 @@ module tb_sd_delta_match;
   int seen_flush_cand = 0;
   int seen_flush_end = 0;
   int seen_retire = 0;
+  int seen_behind = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -496,6 +502,7 @@ module tb_sd_delta_match;
         else seen_flush_cand++;
       end
       if (dut.phase_q == 2'd3 && dut.cand_pop) seen_retire++;
+      if (dut.phase_q == 2'd0 && dut.cand_pop && dut.cand_behind) seen_behind++;
     end
   end
 
@@ -642,6 +649,16 @@ module tb_sd_delta_match;
           run_job_reset(PAIR_SMALL, 64, 1 + $urandom_range(30));
           run_job(PAIR_SMALL, 64, ins_total);
         end
+      end
+      "match_duplicates": begin
+        // every other candidate queued twice
+        dup_pct = 50;
+        run_jobs(PAIR_EDITS, 8, 6);
+        run_jobs(PAIR_MOVED, 8, 2);
+        run_jobs(PAIR_RUN_EDIT, 4500, 1);
+        run_jobs(PAIR_FALSE_EARLY, 0, 2);
+        run_jobs(PAIR_SMALL, 64, 20);
+        expect_seen("candidates dropped behind the cursor", seen_behind);
       end
       "match_rate": begin
         // 8 KiB base, 8 edits, input and emit never stall

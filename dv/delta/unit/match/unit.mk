@@ -4,7 +4,8 @@ DMATCH_BUILD := $(BUILD)/delta_match
 DMATCH_RTL := rtl/delta/sd_delta_match_read.v rtl/delta/sd_delta_match_out.v rtl/delta/sd_delta_match.v
 DMATCH_TB := dv/delta/sva/sd_delta_match_checker.sv dv/delta/unit/match/tb_sd_delta_match.sv
 DMATCH_DPI := dv/delta/unit/match/tb_sd_delta_match_dpi.c
-DMATCH_TESTS := match_basic match_runs match_literals match_ends match_subst1 match_long match_reset
+DMATCH_TESTS := match_basic match_runs match_literals match_ends match_subst1 match_long match_reset \
+	match_duplicates
 # name, feed percentage, ready percentage
 DMATCH_RATES := full:100:100 slow:35:60 stall:90:15
 
