@@ -396,7 +396,7 @@ module tb_sd_delta_match;
         bit hold;
         claims = 0;
         foreach (flight[f]) begin
-          claims += 2 * int'(beat_cand[flight[f].beat].valid) +
+          claims += (dup_pct > 0 ? 2 : 1) * int'(beat_cand[flight[f].beat].valid) +
               int'(flight[f].beat == beats_total - 1);
         end
         hold = cand_queue.size() + claims > QUEUE_ROOM;
