@@ -658,6 +658,40 @@ class sd_delta_data_tests;
     if (found < 6) error($sformatf("only %0d 16-byte matches placed", found));
   endtask
 
+  // Table entries of an earlier base must never give a candidate. A later
+  // base holds only the first half of the earlier one, so an entry left over
+  // from the second half would point past the base end, at bytes the base
+  // buffer still holds. The earlier base is 0 to 257 bases back, around the
+  // wrap of the 8-bit base epoch, or behind a reset.
+  task stale_table();
+    int distances[] = '{0, 1, 2, 254, 255, 256, 257};
+    bytes_t x = random_bytes(8192);
+    bytes_t half = slice(x, 0, 4096);
+    foreach (distances[i]) begin
+      bit [7:0] tag;
+      void'(delta_job(x, x));
+      for (int n = 0; n < distances[i]; n++) begin
+        void'(env.send_part(1'b1, 8'h00, n % 2 ? empty : random_bytes(8)));
+        if (n % 3 == 0) void'(sketch_job(empty));
+      end
+      tag = delta_job(half, x);
+      env.wait_done();
+      expect_record(tag, $sformatf("half base %0d bases after the whole one", distances[i]), 1, 1,
+                    SD_DELTA_COPY_HDR + literal_bytes(4096));
+    end
+    for (int cycles = 1; cycles <= 8; cycles *= 2) begin
+      bit [7:0] tag;
+      void'(delta_job(x, x));
+      env.wait_done();
+      env.reset(cycles);
+      env.enable();
+      tag = delta_job(half, x);
+      env.wait_done();
+      expect_record(tag, $sformatf("half base after a reset of %0d cycles", cycles), 1, 1,
+                    SD_DELTA_COPY_HDR + literal_bytes(4096));
+    end
+  endtask
+
   // D3: a sketch job after a delta job of the same base must not use it, and a
   // too-long base leaves a sketch job
   task sketch_after_delta();
@@ -982,9 +1016,12 @@ class sd_delta_data_tests;
   endtask
 
   // Many jobs mixing every kind, size, pattern, limit and mask
+  // +soak_rounds=<n> lengthens the run outside CI.
   task soak();
-    for (int round = 0; round < 24; round++) begin
-      int mask = round % 4 == 3 ? 8'($urandom_range(31, 0)) : SD_DELTA_ANCHOR_MASK_RESET;
+    int rounds = 24;
+    void'($value$plusargs("soak_rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) begin
+      int mask = round % 4 == 3 ? (chance(20) ? 0 : 8'($urandom_range(31, 0))) : SD_DELTA_ANCHOR_MASK_RESET;
       int limit = round % 5 == 4 ? $urandom_range(3000, 0) : SD_DELTA_LIMIT_RESET;
       env.enable(mask, limit);
       env.source.idle_percent = chance(30) ? $urandom_range(30, 1) : 0;
@@ -1095,6 +1132,10 @@ class sd_delta_data_tests;
       "min_match": begin
         start();
         min_match();
+      end
+      "stale_table": begin
+        start();
+        stale_table();
       end
       "overlap": begin
         start();
