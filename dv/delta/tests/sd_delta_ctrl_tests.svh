@@ -278,6 +278,43 @@ task automatic ctrl_regs();
   ctrl_wait_done();
   ctrl_expect(SD_DELTA_REG_STATUS, 32'h1 << SD_DELTA_STATUS_IDLE, "STATUS after the record left");
 
+  // A configuration write in the access phase in which the last record
+  // leaves is decided by STATUS.IDLE as read in that phase, so the same job
+  // is run twice, once with a STATUS read and once with the write there.
+  begin
+    bit [31:0] status;
+    longint cycle;
+    bit slverr;
+    longint done;
+    env.set_ready(READY_ALWAYS, READY_NEVER);
+    for (int i = 0; i < 2; i++) begin
+      ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
+      void'(env.send_part(1'b0, 8'h30, data));
+      while (!tb.m_axis_result_tvalid) @(posedge clk);
+      ctrl_write(SD_DELTA_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
+      ctrl_result_to_last();
+      if (i == 0) begin
+        ctrl_access_with_record(1'b0, SD_DELTA_REG_STATUS, 0, status, cycle);
+        note($sformatf("STATUS reads %08h in the cycle the last record leaves", status));
+      end else begin
+        fork
+          ctrl_access_at(tb.cycle + 1, 1'b1, SD_DELTA_REG_ANCHOR_MASK, ctrl_want_mask, value, slverr, done);
+          ctrl_result_ready_in(tb.cycle + 2);
+        join
+        #2;
+        if (env.result_sink.last_beat_cycle != done)
+          fail($sformatf("record left in cycle %0d, the write's access phase was %0d",
+                         env.result_sink.last_beat_cycle, done));
+        if (slverr != !status[SD_DELTA_STATUS_IDLE])
+          error($sformatf("configuration write in the cycle the last record leaves: PSLVERR %0d, STATUS read there %08h",
+                          slverr, status));
+      end
+      ctrl_wait_done();
+      ctrl_expect(SD_DELTA_REG_STATUS, 32'h1 << SD_DELTA_STATUS_IDLE, "STATUS after the timed record");
+    end
+    env.set_ready(READY_ALWAYS, READY_ALWAYS);
+  end
+
   // not idle: a delta held by the stalled delta sink
   ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
   env.set_ready(READY_NEVER, READY_ALWAYS);
@@ -1022,12 +1059,17 @@ task automatic ctrl_reset_clearing();
   longint clear_start;
   ctrl_reset();
   env.enable();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 5; round++) begin
     ctrl_bytes_t base = ctrl_random(8192);
-    bit early = round < 3;
+    bit early = round != 3;
     for (int i = 0; i < 4; i++) ctrl_send_random_job(8'(i));
     ctrl_cycles($urandom_range(4000, 10));
     ctrl_reset_watched($urandom_range(5, 1));
+    // a second reset in the middle of the clear starts it over
+    if (round == 4) begin
+      ctrl_cycles($urandom_range(200, 20));
+      ctrl_reset_watched($urandom_range(5, 1));
+    end
     clear_start = ctrl_release_cycle + 2;
 
     // a delta job waits at the port from the first cycle
