@@ -16,7 +16,7 @@ DELTA_ARGS ?=
 # longest first, so a parallel run does not end on a long test
 DELTA_DATA_TESTS := soak dense_candidates overlap backpressure edited sizes delta_limit anchor_lanes identical backward runs \
 	sketch_after_delta replay unrelated literal_runs false_candidates match_ends empty_base \
-	flush_edges resume_edges min_match stale_table
+	flush_edges resume_edges min_match stale_table target_then_base
 
 .PRECIOUS: $(DELTA_TB_BIN)
 

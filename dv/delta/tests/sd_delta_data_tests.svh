@@ -692,6 +692,64 @@ class sd_delta_data_tests;
     end
   endtask
 
+  // Short target whose only candidate is its last byte: a prefix of literals
+  // and then one anchor window of the base that no later base anchor replaced
+  function bytes_t last_beat_candidate(bytes_t base, int prefix);
+    int bpos[$], bhash[$], tpos[$], thash[$];
+    int owner[int];
+    void'(anchors_of(base, SD_DELTA_ANCHOR_MASK_RESET, bpos, bhash));
+    foreach (bpos[i]) owner[(bhash[i] >> SD_DELTA_INDEX_LSB) & 12'hFFF] = bpos[i];
+    for (int attempt = 0; attempt < 50; attempt++)
+      foreach (bpos[i]) begin
+        int q = bpos[i];
+        bytes_t target;
+        if (owner[(bhash[i] >> SD_DELTA_INDEX_LSB) & 12'hFFF] != q || q < 16) continue;
+        target = cat(random_bytes(prefix), slice(base, q - 15, 16));
+        if (prefix > 0) target[prefix-1] = base[q-16] ^ 8'h01;
+        void'(anchors_of(target, SD_DELTA_ANCHOR_MASK_RESET, tpos, thash));
+        if (tpos.size() > 0 && tpos[tpos.size()-1] == target.size() - 1) return target;
+      end
+    error("no base window found for a candidate on the last byte");
+    return empty;
+  endfunction
+
+  // Short delta targets followed at once by the next job's base, which
+  // differs, so the base buffer and the table must wait for the target's
+  // last candidate
+  task target_then_base();
+    for (int chain = 0; chain < 12; chain++) begin
+      bytes_t previous = random_bytes($urandom_range(6000, 1000));
+      bit stall = chain % 3 != 0;
+      bit [7:0] tag;
+      bit [7:0] matched[$];
+      env.set_ready(stall ? READY_NEVER : (chain % 2 ? READY_RANDOM : READY_ALWAYS), READY_ALWAYS);
+      void'(env.send_part(1'b1, 8'($urandom), previous));
+      for (int link = 0; link < 10; link++) begin
+        bytes_t next = random_bytes($urandom_range(6000, 1000));
+        bytes_t target;
+        case (link % 4)
+          0: target = random_bytes($urandom_range(40, 0));
+          1: target = last_beat_candidate(previous, $urandom_range(24, 0));
+          2: target = random_bytes($urandom_range(8, 0));
+          default: target = last_beat_candidate(previous, 8 * $urandom_range(3, 0) + $urandom_range(7, 0));
+        endcase
+        tag = next_tag();
+        if (link % 2) matched.push_back(tag);
+        void'(env.send_part(1'b0, tag, target, chain % 2 ? KEEP_DENSE : any_keep(),
+                            chain % 2 ? SEG_PLAIN : any_seg()));
+        void'(env.send_part(1'b1, 8'($urandom), next));
+        previous = next;
+      end
+      void'(env.send_part(1'b0, next_tag(), edit(previous, 3)));
+      if (stall) begin
+        repeat ($urandom_range(500, 200)) @(posedge env.vif.clk);
+        env.set_ready(READY_ALWAYS, READY_ALWAYS);
+      end
+      env.wait_done();
+      foreach (matched[i]) expect_record(matched[i], "candidate on the last byte", 1, -1, -1, HAS_BASE);
+    end
+  endtask
+
   // D3: a sketch job after a delta job of the same base must not use it, and a
   // too-long base leaves a sketch job
   task sketch_after_delta();
@@ -1136,6 +1194,10 @@ class sd_delta_data_tests;
       "stale_table": begin
         start();
         stale_table();
+      end
+      "target_then_base": begin
+        start();
+        target_then_base();
       end
       "overlap": begin
         start();
