@@ -92,7 +92,8 @@ module sd_delta_table (
     end
   end
 
-  // stage 1, table access
+  // stage 1, table access. The first beat of a part never holds an anchor, so
+  // its access slot takes the epoch clear and a base start costs no cycle.
   reg s1_clear_q;
   reg s1_insert_q;
   reg s1_lookup_q;
