@@ -13,25 +13,6 @@ static const uint8_t *in_bytes(const svOpenArrayHandle a)
     return (const uint8_t *)svGetArrayPtr(a);
 }
 
-/* stats: copies, inserts, copy bytes, insert bytes, anchors, over limit */
-int sd_dt_encode(const svOpenArrayHandle base, int base_len, const svOpenArrayHandle target,
-                 int target_len, int anchor_mask, int delta_limit, const svOpenArrayHandle delta,
-                 const svOpenArrayHandle stats)
-{
-    sd_dm_stats st;
-    int *out = (int *)svGetArrayPtr(stats);
-    int len = sd_dm_encode(in_bytes(base), base_len, in_bytes(target), target_len,
-                           (unsigned)anchor_mask, (unsigned)delta_limit,
-                           (uint8_t *)svGetArrayPtr(delta), svSize(delta, 1), &st);
-    out[0] = (int)st.copies;
-    out[1] = (int)st.inserts;
-    out[2] = (int)st.copy_bytes;
-    out[3] = (int)st.insert_bytes;
-    out[4] = (int)st.anchors;
-    out[5] = st.over_limit;
-    return len;
-}
-
 int sd_dt_anchors(const svOpenArrayHandle part, int len, int anchor_mask,
                   const svOpenArrayHandle pos, const svOpenArrayHandle hash)
 {
@@ -60,18 +41,6 @@ int sd_dt_instructions(const svOpenArrayHandle base, int base_len, const svOpenA
         l[i] = (int)list[i].length;
     }
     return count;
-}
-
-void sd_dt_sketch(const svOpenArrayHandle target, int target_len, int anchor_mask,
-                  const svOpenArrayHandle sf, int *anchors)
-{
-    uint64_t features[3];
-    uint32_t count;
-    uint64_t *out = (uint64_t *)svGetArrayPtr(sf);
-    sd_dm_sketch(in_bytes(target), target_len, (unsigned)anchor_mask, features, &count);
-    for (int k = 0; k < 3; k++)
-        out[k] = features[k];
-    *anchors = (int)count;
 }
 
 #ifdef __cplusplus

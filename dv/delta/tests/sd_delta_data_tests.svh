@@ -20,10 +20,12 @@ class sd_delta_data_tests;
   int           tag_count;
   bytes_t       empty;
 
+  // instruction kinds of sd_dt_instructions
+  localparam int COPY_KIND = 0;
+
   function new(sd_delta_env env);
     this.env = env;
   endfunction
-
 
   // Byte strings
 
@@ -114,8 +116,8 @@ class sd_delta_data_tests;
   endfunction
 
   // instructions without DELTA_LIMIT, and the delta size after each
-  function int instructions_of(bytes_t base, bytes_t target, int mask, ref int kind[$],
-                                         ref int offset[$], ref int length[$], ref int size_after[$]);
+  function int instructions_of(bytes_t base, bytes_t target, int mask, ref int kind[$], ref int offset[$],
+                               ref int length[$], ref int size_after[$]);
     int count;
     int total = 0;
     load(base, target);
@@ -129,7 +131,7 @@ class sd_delta_data_tests;
       kind.push_back(kind_buffer[i]);
       offset.push_back(offset_buffer[i]);
       length.push_back(length_buffer[i]);
-      total += kind_buffer[i] == 0 ? SD_DELTA_COPY_HDR : SD_DELTA_INSERT_HDR + length_buffer[i];
+      total += kind_buffer[i] == COPY_KIND ? SD_DELTA_COPY_HDR : SD_DELTA_INSERT_HDR + length_buffer[i];
       size_after.push_back(total);
     end
     return count;
@@ -138,7 +140,7 @@ class sd_delta_data_tests;
   function string instruction_text(ref int kind[$], ref int offset[$], ref int length[$]);
     string text = "";
     foreach (kind[i])
-      text = {text, kind[i] == 0 ? $sformatf(" COPY %0d,%0d", offset[i], length[i]) :
+      text = {text, kind[i] == COPY_KIND ? $sformatf(" COPY %0d,%0d", offset[i], length[i]) :
               $sformatf(" INSERT %0d", length[i])};
     return text;
   endfunction
