@@ -345,6 +345,21 @@ task automatic ctrl_regs();
   ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
   ctrl_wait_done();
 
+  // not idle: a base part that has ended, its target not yet sent
+  ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
+  ctrl_random_bytes(data, 300);
+  void'(env.send_part(1'b1, 8'h24, data));
+  while (env.source.busy()) @(posedge clk);
+  ctrl_cycles(20);
+  ctrl_write(SD_DELTA_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
+  ctrl_expect(SD_DELTA_REG_STATUS, 0, "STATUS with a base part waiting for its target");
+  ctrl_write(SD_DELTA_REG_ANCHOR_MASK, 32'h3C, 1'b1, "ANCHOR_MASK with a base part waiting");
+  ctrl_write(SD_DELTA_REG_DELTA_LIMIT, 32'h100, 1'b1, "DELTA_LIMIT with a base part waiting");
+  ctrl_check_regs("after configuration writes with a base part waiting");
+  ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
+  void'(env.send_part(1'b0, 8'h24, data));
+  ctrl_wait_done();
+
   // idle and disabled again: configuration accepted
   ctrl_write(SD_DELTA_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
   ctrl_expect(SD_DELTA_REG_STATUS, 32'h1 << SD_DELTA_STATUS_IDLE, "STATUS idle at the end");
@@ -804,21 +819,35 @@ task automatic ctrl_credits_held(longint taken, string when);
   end
 endtask
 
+// Rounds of seven short jobs with the result sink stalled: empty sketch
+// targets, 8-byte ones, a mix, a mix with a base part before the fifth
+// target, delta jobs, and a reset while four records are held.
+task automatic ctrl_credits_jobs(int round);
+  for (int i = 0; i < 7; i++) begin
+    int size = round == 0 ? 0 : round == 1 || round == 5 ? 8 : 8 * $urandom_range(1, 0);
+    // base parts are not held by the credits
+    if (round == 3 && i == 4 || round == 4) ctrl_send(1'b1, 8'(i), ctrl_random($urandom_range(64, 8)));
+    ctrl_send(1'b0, 8'(16 * round + i), ctrl_random(size));
+  end
+endtask
+
 task automatic ctrl_credits();
   longint start;
   ctrl_reset();
   env.enable();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     env.set_ready(READY_ALWAYS, READY_NEVER);
     ctrl_cycles(4);
     start = ctrl_target_starts;
-    for (int i = 0; i < 7; i++) begin
-      int size = round == 0 ? 0 : round == 1 ? 8 : 8 * $urandom_range(1, 0);
-      // base parts are not held by the credits
-      if (round == 3 && i == 4) ctrl_send(1'b1, 8'(i), ctrl_random(8));
-      ctrl_send(1'b0, 8'(16 * round + i), ctrl_random(size));
-    end
+    ctrl_credits_jobs(round);
     ctrl_credits_held(start + 4, $sformatf("round %0d, four records held", round));
+    if (round == 5) begin
+      ctrl_reset_watched(3);
+      env.enable();
+      start = ctrl_target_starts;
+      ctrl_credits_jobs(round);
+      ctrl_credits_held(start + 4, "four records held after a reset");
+    end
 
     // one record out frees one credit
     ctrl_result_to_last();
@@ -1208,6 +1237,8 @@ task automatic ctrl_base_too_long();
   ctrl_send(1'b1, 8'd5, good);
   ctrl_send_job(ctrl_slice(x, 0, SD_DELTA_PART_MAX + 1), target, 8'd5, KEEP_RANDOM, SEG_SPLIT);
   ctrl_send_job(good, target, 8'd6);
+  ctrl_send_job(ctrl_slice(x, 0, SD_DELTA_PART_MAX + 3), target, 8'd7, KEEP_DENSE, SEG_SHIFTED);
+  ctrl_send_job(ctrl_slice(x, 0, SD_DELTA_PART_MAX), target, 8'd8, KEEP_DENSE, SEG_SHIFTED);
   ctrl_wait_done();
   ctrl_expect_status(0, CTRL_BASE_LONG, CTRL_FLAGS, "too-long base");
   ctrl_expect_field(0, SD_DELTA_REC_LENGTHS, 0, SD_DELTA_PART_MAX + 1, "BASE_LEN");
@@ -1218,6 +1249,8 @@ task automatic ctrl_base_too_long();
   ctrl_expect_status(3, CTRL_HAS_BASE | CTRL_REPLACED, CTRL_FLAGS, "too-long base replaced");
   ctrl_expect_status(4, CTRL_BASE_LONG | CTRL_REPLACED, CTRL_FLAGS, "base replaced by a too-long one");
   ctrl_expect_status(5, CTRL_HAS_BASE, CTRL_FLAGS, "delta job after the too-long bases");
+  ctrl_expect_status(6, CTRL_BASE_LONG, CTRL_FLAGS, "too-long base, shifted beats");
+  ctrl_expect_status(7, CTRL_HAS_BASE, CTRL_FLAGS, "base of 65,536 bytes, shifted beats");
   ctrl_check_counters("at the end");
 endtask
 
@@ -1242,6 +1275,9 @@ task automatic ctrl_target_too_long();
   ctrl_send_job(base, ctrl_slice(target, 0, SD_DELTA_PART_MAX + 1), 8'd5, KEEP_RANDOM, SEG_MIXED);
   ctrl_send_job(base, ctrl_slice(target, 0, SD_DELTA_PART_MAX), 8'd6);
   ctrl_send_job(base, ctrl_edit(base, 8, 64), 8'd7);
+  // byte 65,536 in the middle of a beat
+  ctrl_send_job(base, ctrl_slice(target, 0, SD_DELTA_PART_MAX + 5), 8'd8, KEEP_DENSE, SEG_SHIFTED);
+  ctrl_send(1'b0, 8'd9, ctrl_slice(target, 0, SD_DELTA_PART_MAX + 3), KEEP_DENSE, SEG_SHIFTED);
   ctrl_wait_done();
   ctrl_expect_status(0, CTRL_TARGET_LONG, CTRL_FLAGS, "too-long target");
   ctrl_expect_field(0, SD_DELTA_REC_LENGTHS, 1, SD_DELTA_PART_MAX + 1, "TARGET_LEN");
@@ -1257,6 +1293,9 @@ task automatic ctrl_target_too_long();
   end
   ctrl_expect_status(5, CTRL_HAS_BASE, CTRL_FLAGS, "delta target of 65,536 bytes");
   ctrl_expect_status(6, CTRL_HAS_BASE, CTRL_FLAGS, "delta job after the too-long targets");
+  ctrl_expect_status(7, CTRL_HAS_BASE | CTRL_TARGET_LONG, CTRL_FLAGS, "too-long target, shifted beats");
+  ctrl_expect_field(7, SD_DELTA_REC_LENGTHS, 1, SD_DELTA_PART_MAX + 5, "TARGET_LEN");
+  ctrl_expect_status(8, CTRL_TARGET_LONG, CTRL_FLAGS, "too-long sketch target, shifted beats");
   ctrl_check_counters("at the end");
 endtask
 
