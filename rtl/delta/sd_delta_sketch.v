@@ -1,5 +1,5 @@
 // Sketch of every target part. Each target anchor's hash runs through twelve
-// constant multiplies with an add, split over three stages, and every feature
+// constant multiplies with an add over three stages, and every feature
 // keeps its running maximum. At the end of the target the features are moved
 // to a snapshot, and a CRC-64/XZ over four features per cycle gives the three
 // super-features while the next target is already folding.
@@ -25,7 +25,6 @@ module sd_delta_sketch (
   `include "sd_delta_tables.vh"
 
   localparam integer HW = SD_DELTA_HASH_W;
-  localparam integer HALF_W = HW / 2;
   localparam integer FEATURES = SD_DELTA_FEATURES;
   localparam integer GROUP = 4;
   localparam integer GROUP_W = GROUP * HW;
@@ -105,6 +104,26 @@ module sd_delta_sketch (
   localparam [SF_W*GROUP_W-1:0] CRC_ROWS = crc_rows(CRC_POLY);
   localparam [SF_W-1:0] CRC_ZERO = crc_zero(CRC_POLY);
 
+  // Positive digits of the non-adjacent form of a multiplier M, so that
+  // M = POS - NEG with NEG = POS - M. The two products need about a third
+  // fewer partial products than M alone.
+  function [HW-1:0] naf_positive;
+    input [HW-1:0] value;
+    integer k;
+    reg [HW:0] rest;
+    begin
+      naf_positive = {HW{1'b0}};
+      rest = {1'b0, value};
+      for (k = 0; k < HW; k = k + 1) begin
+        if (rest[k] && rest[k+1]) begin
+          rest = rest + ({{HW{1'b0}}, 1'b1} << k);
+        end else if (rest[k]) begin
+          naf_positive[k] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // pipeline tokens: an anchor hash, a target end, or both
   reg s1_anchor_q;
   reg s1_end_q;
@@ -158,43 +177,35 @@ module sd_delta_sketch (
   genvar g;
   generate
     for (g = 0; g < FEATURES; g = g + 1) begin : g_feature
-      localparam [HALF_W-1:0] MUL_LO = MUL_ALL[HW*g+:HALF_W];
-      localparam [HALF_W-1:0] MUL_HI = MUL_ALL[HW*g+HALF_W+:HALF_W];
+      localparam [HW-1:0] MUL_POS = naf_positive(MUL_ALL[HW*g+:HW]);
+      localparam [HW-1:0] MUL_NEG = MUL_POS - MUL_ALL[HW*g+:HW];
       localparam [HW-1:0] ADD = ADD_ALL[HW*g+:HW];
 
-      reg [HW-1:0] low_s1_q;
-      reg [HALF_W-1:0] cross_a_s1_q;
-      reg [HALF_W-1:0] cross_b_s1_q;
-      reg [HW-1:0] low_s2_q;
-      reg [HALF_W-1:0] cross_s2_q;
+      reg [HW-1:0] pos_s1_q;
+      reg [HW-1:0] neg_s1_q;
+      reg [HW-1:0] diff_s2_q;
       reg [HW-1:0] value_s3_q;
       reg [HW-1:0] feature_q;
 
-      // s1: partial products of the low half
-      wire [HW-1:0] low_product = {{HALF_W{1'b0}}, MUL_LO} * {{HALF_W{1'b0}}, anc_hit_hash[HALF_W-1:0]};
-      wire [HALF_W-1:0] cross_a = MUL_HI * anc_hit_hash[HALF_W-1:0];
-      wire [HALF_W-1:0] cross_b = MUL_LO * anc_hit_hash[HW-1:HALF_W];
-
+      // s1: products with the positive and the negative digits
       always @(posedge clk) begin
         if (advance && take_anchor) begin
-          low_s1_q <= low_product;
-          cross_a_s1_q <= cross_a;
-          cross_b_s1_q <= cross_b;
+          pos_s1_q <= anc_hit_hash * MUL_POS;
+          neg_s1_q <= anc_hit_hash * MUL_NEG;
         end
       end
 
-      // s2: addend and cross terms
+      // s2: M * h
       always @(posedge clk) begin
         if (advance && s1_anchor_q) begin
-          low_s2_q   <= low_s1_q + ADD;
-          cross_s2_q <= cross_a_s1_q + cross_b_s1_q;
+          diff_s2_q <= pos_s1_q - neg_s1_q;
         end
       end
 
       // s3: M * h + A, low 32 bits
       always @(posedge clk) begin
         if (advance && s2_anchor_q) begin
-          value_s3_q <= {low_s2_q[HW-1:HALF_W] + cross_s2_q, low_s2_q[HALF_W-1:0]};
+          value_s3_q <= diff_s2_q + ADD;
         end
       end
 
