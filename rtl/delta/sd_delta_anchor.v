@@ -45,8 +45,14 @@ module sd_delta_anchor (
   localparam integer HIST = SD_DELTA_WINDOW - 1;
   localparam integer SPAN = HIST + LANES;
   localparam integer HW = SD_DELTA_HASH_W;
-  localparam integer BEAT_FIELDS_W = SD_DELTA_BEAT_W + SD_DELTA_COUNT_W + SD_DELTA_POS_W + 4 +
-      SD_DELTA_TAG_W;
+
+  // beat fields carried down the stages, tag at bit 0
+  localparam integer FIRST_BIT = SD_DELTA_TAG_W + 3;
+  localparam integer POS_LSB = SD_DELTA_TAG_W + 4;
+  localparam integer COUNT_LSB = POS_LSB + SD_DELTA_POS_W;
+  localparam integer DATA_LSB = COUNT_LSB + SD_DELTA_COUNT_W;
+  localparam integer BEAT_FIELDS_W = DATA_LSB + SD_DELTA_BEAT_W;
+
   // the first position that can be an anchor, lane 7 of the beat at 8
   localparam [SD_DELTA_POS_W-1:0] POS_SECOND_BEAT = 17'd8;
 
@@ -125,7 +131,7 @@ module sd_delta_anchor (
     end
   end
 
-  wire [SD_DELTA_BEAT_W-1:0] s1_data = s1_fields_q[BEAT_FIELDS_W-1-:SD_DELTA_BEAT_W];
+  wire [SD_DELTA_BEAT_W-1:0] s1_data = s1_fields_q[DATA_LSB+:SD_DELTA_BEAT_W];
 
   // Part history, the last 15 bytes and their table words, oldest first.
   // Entries from before the part only reach lanes below position 15.
@@ -197,8 +203,8 @@ module sd_delta_anchor (
   end
 
   // s3: mask test, lanes of the beat at positions 15 to 65,535
-  wire [SD_DELTA_COUNT_W-1:0] s2_count = s2_fields_q[BEAT_FIELDS_W-1-SD_DELTA_BEAT_W-:SD_DELTA_COUNT_W];
-  wire [SD_DELTA_POS_W-1:0] s2_pos = s2_fields_q[SD_DELTA_POS_W+4+SD_DELTA_TAG_W-1-:SD_DELTA_POS_W];
+  wire [SD_DELTA_COUNT_W-1:0] s2_count = s2_fields_q[COUNT_LSB+:SD_DELTA_COUNT_W];
+  wire [SD_DELTA_POS_W-1:0] s2_pos = s2_fields_q[POS_LSB+:SD_DELTA_POS_W];
   wire s2_pos_low = s2_pos < (POS_SECOND_BEAT + POS_SECOND_BEAT);
   wire s2_pos_second = s2_pos == POS_SECOND_BEAT;
 
@@ -240,8 +246,8 @@ module sd_delta_anchor (
 
   // Anchor pick with the 8-position gap. Only an anchor in the previous beat
   // of the part can be closer than 8, and then lane i needs i >= its lane.
-  wire s3_first = s3_fields_q[SD_DELTA_TAG_W+3];
-  wire [SD_DELTA_BPOS_W-1:LANE_W] s3_beat = s3_fields_q[SD_DELTA_BPOS_W+4+SD_DELTA_TAG_W-1-:SD_DELTA_BPOS_W-LANE_W];
+  wire s3_first = s3_fields_q[FIRST_BIT];
+  wire [SD_DELTA_BPOS_W-1:LANE_W] s3_beat = s3_fields_q[POS_LSB+LANE_W+:SD_DELTA_BPOS_W-LANE_W];
 
   reg gap_hit_q;
   reg [LANE_W-1:0] gap_lane_q;
