@@ -55,7 +55,6 @@ module sd_delta_emit (
   reg open_q;
   reg drop_q;
   reg [LEN_W-1:0] room_q;
-  reg [LEN_W-1:0] sent_q;
   reg [LEN_W-1:0] copies_q;
   reg [LEN_W-1:0] inserts_q;
   reg [LEN_W-1:0] copy_bytes_q;
@@ -89,9 +88,13 @@ module sd_delta_emit (
   wire is_header = is_copy || is_insert;
 
   // limit check
-  wire [LEN_W-1:0] ins_size = is_copy ? COPY_SIZE : mt_ins_length + INSERT_HDR;
+  // The room left after each kind is one subtraction straight from the flops,
+  // and its borrow says whether the instruction fits.
   wire [LEN_W-1:0] room_now = open_q ? room_q : cfg_delta_limit;
-  wire fits = !drop_q && ins_size <= room_now;
+  wire [LEN_W:0] copy_left = {1'b0, room_now} - {1'b0, COPY_SIZE};
+  wire [LEN_W:0] insert_left = {1'b0, room_now} - {1'b0, mt_ins_length} - {1'b0, INSERT_HDR};
+  wire [LEN_W:0] room_left = is_copy ? copy_left : insert_left;
+  wire fits = !drop_q && !room_left[LEN_W];
   wire header_sent = accept && is_header && fits;
   wire header_dropped = accept && is_header && !fits;
   wire literal_sent = accept && is_literal && !drop_q;
@@ -151,7 +154,6 @@ module sd_delta_emit (
       open_q         <= 1'b0;
       drop_q         <= 1'b0;
       room_q         <= {LEN_W{1'b0}};
-      sent_q         <= {LEN_W{1'b0}};
       copies_q       <= {LEN_W{1'b0}};
       inserts_q      <= {LEN_W{1'b0}};
       copy_bytes_q   <= {LEN_W{1'b0}};
@@ -160,7 +162,6 @@ module sd_delta_emit (
       if (is_end) begin
         open_q         <= 1'b0;
         drop_q         <= 1'b0;
-        sent_q         <= {LEN_W{1'b0}};
         copies_q       <= {LEN_W{1'b0}};
         inserts_q      <= {LEN_W{1'b0}};
         copy_bytes_q   <= {LEN_W{1'b0}};
@@ -172,8 +173,7 @@ module sd_delta_emit (
           drop_q <= 1'b1;
         end
         if (header_sent) begin
-          room_q <= room_now - ins_size;
-          sent_q <= sent_q + ins_size;
+          room_q <= room_left[LEN_W-1:0];
         end
         if (header_sent && is_copy) begin
           copies_q     <= copies_q + LEN_ONE;
@@ -188,7 +188,7 @@ module sd_delta_emit (
   end
 
   assign em_job_valid    = accept && is_end;
-  assign em_delta_len    = sent_q;
+  assign em_delta_len    = cfg_delta_limit - room_now;
   assign em_copies       = copies_q;
   assign em_inserts      = inserts_q;
   assign em_copy_bytes   = copy_bytes_q;
