@@ -2,7 +2,6 @@
 
 // Input monitor: first beats of parts as they are accepted
 longint ctrl_part_starts[$];
-bit     ctrl_part_kinds [$];
 longint ctrl_target_starts;
 bit     ctrl_part_open;
 
@@ -11,7 +10,6 @@ always @(negedge clk) begin
   else if (tb.s_axis_tvalid && tb.s_axis_tready) begin
     if (!ctrl_part_open) begin
       ctrl_part_starts.push_back(tb.cycle);
-      ctrl_part_kinds.push_back(tb.s_axis_tuser);
       if (!tb.s_axis_tuser) ctrl_target_starts++;
     end
     ctrl_part_open = !tb.s_axis_tlast;
@@ -33,7 +31,7 @@ task automatic ctrl_at_cycle(longint target);
   end while (tb.cycle < target);
 endtask
 
-// env.reset, then two edges so that the next access starts after the release
+// env.reset with no register access cut by it
 task automatic ctrl_reset(int low_cycles = 4);
   while (env.apb.busy) @(posedge clk);
   env.reset(low_cycles);
@@ -118,20 +116,6 @@ endtask
 task automatic ctrl_wait_clearing_done();
   env.wait_status(SD_DELTA_STATUS_CLEARING, 1'b0, 2000, "STATUS.CLEARING still set");
 endtask
-
-// Data
-
-function automatic void ctrl_random_bytes(output byte unsigned data[], input int length);
-  data = new[length];
-  foreach (data[i]) data[i] = 8'($urandom);
-endfunction
-
-// One byte changed at each position given
-function automatic void ctrl_substitute(input byte unsigned base[], input int positions[$],
-                                        output byte unsigned target[]);
-  target = base;
-  foreach (positions[i]) target[positions[i]] ^= 8'($urandom_range(255, 1));
-endfunction
 
 // The job's record as the scoreboard kept it
 function automatic bit [63:0] ctrl_record_beat(int job, int beat);
@@ -265,7 +249,7 @@ task automatic ctrl_regs();
 
   // not idle: a record held by the stalled result sink
   env.set_ready(READY_ALWAYS, READY_NEVER);
-  ctrl_random_bytes(data, 64);
+  data = ctrl_random(64);
   void'(env.send_part(1'b0, 8'h21, data));
   while (!tb.m_axis_result_tvalid) @(posedge clk);
   ctrl_write(SD_DELTA_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
@@ -318,7 +302,7 @@ task automatic ctrl_regs();
   // not idle: a delta held by the stalled delta sink
   ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
   env.set_ready(READY_NEVER, READY_ALWAYS);
-  ctrl_random_bytes(data, 256);
+  data = ctrl_random(256);
   env.send_job(data, data, 8'h22);
   while (!tb.m_axis_delta_tvalid) @(posedge clk);
   ctrl_write(SD_DELTA_REG_CTRL, 32'h0, 1'b0, "CTRL clear");
@@ -331,7 +315,7 @@ task automatic ctrl_regs();
 
   // not idle: a part left open by the source
   ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
-  ctrl_random_bytes(data, 2048);
+  data = ctrl_random(2048);
   void'(env.send_part(1'b0, 8'h23, data));
   while (env.source.beat_index < 20) @(posedge clk);
   env.source.hold = 1;
@@ -347,7 +331,7 @@ task automatic ctrl_regs();
 
   // not idle: a base part that has ended, its target not yet sent
   ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE");
-  ctrl_random_bytes(data, 300);
+  data = ctrl_random(300);
   void'(env.send_part(1'b1, 8'h24, data));
   while (env.source.busy()) @(posedge clk);
   ctrl_cycles(20);

@@ -21,7 +21,6 @@ task automatic ctrl_perf_start();
   env.set_ready(READY_ALWAYS, READY_ALWAYS);
   env.source.idle_percent = 0;
   ctrl_part_starts.delete();
-  ctrl_part_kinds.delete();
 endtask
 
 // Random 8 KiB sketch jobs. The window runs from the first beat of job 8 to
@@ -92,7 +91,7 @@ task automatic ctrl_substitution();
   byte unsigned values[$];
   byte unsigned seen[$];
   int job = 0;
-  int instructions;
+  int three = 0;
   ctrl_perf_start();
   env.sb.keep_log = 1;
   ctrl_delta_beats.delete();
@@ -117,7 +116,7 @@ task automatic ctrl_substitution();
                                 8'h40, 8'(s + 1), 8'((s + 1) >> 8), 8'(8190 - s), 8'((8190 - s) >> 8)};
       bit [63:0] counts = ctrl_record_beat(job, SD_DELTA_REC_COUNTS);
       bit [63:0] bytes = ctrl_record_beat(job, SD_DELTA_REC_BYTES);
-      instructions = counts[31:0] + counts[63:32];
+      if (counts[31:0] + counts[63:32] == 3) three++;
       if (counts[31:0] != 2 || counts[63:32] != 1 || bytes[31:0] != 8191 || bytes[63:32] != 1)
         error($sformatf("job %0d, byte %0d substituted: %0d COPYs, %0d INSERTs, %0d and %0d bytes, expected COPY, INSERT 1, COPY",
                         job, s, counts[31:0], counts[63:32], bytes[31:0], bytes[63:32]));
@@ -130,8 +129,8 @@ task automatic ctrl_substitution();
     job++;
   end
   if (job != 16) error($sformatf("%0d deltas seen for 16 jobs", job));
-  note($sformatf("perf: one substituted byte in a random 8 KiB target, %0d instructions in the last of %0d jobs, target 3",
-                 instructions, job));
+  note($sformatf("perf: one substituted byte in a random 8 KiB target, exactly 3 instructions in %0d of %0d jobs, target all",
+                 three, job));
 endtask
 
 task automatic run_perf_test(input string name, output bit found);
