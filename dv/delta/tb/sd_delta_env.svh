@@ -234,8 +234,13 @@ class sd_delta_env;
     note($sformatf("%0d records and %0d deltas checked, %0d delta bytes, %0d input bytes in %0d cycles",
                    sb.records_checked, sb.deltas_checked, sb.delta_bytes_checked,
                    source.bytes_accepted, vif.cycle));
-    note($sformatf("last delta beats by bytes kept %p, status bits set %p", sb.last_keep_seen,
-                   sb.status_seen));
+    begin
+      string keeps = "", statuses = "";
+      foreach (sb.last_keep_seen[i]) keeps = {keeps, $sformatf(" %0d", sb.last_keep_seen[i])};
+      for (int b = 0; b <= SD_DELTA_ST_TARGET_TOO_LONG; b++)
+        statuses = {statuses, $sformatf(" %0d", sb.status_seen[b])};
+      note({"last delta beats with 0 to 8 bytes:", keeps, ", records with status bits 0 to 5:", statuses});
+    end
     finish_test();
   endtask
 endclass

@@ -397,6 +397,23 @@ class sd_delta_data_tests;
       void'(delta_job(slice(x, 200, 32), slice(x, 200, size)));
     end
     void'(sketch_job(x));
+
+    // long runs of empty beats around and inside parts
+    for (int zeros = 1; zeros <= 300; zeros *= 3) begin
+      bytes_t y = slice(x, 1000, 3000);
+      bit [7:0] keeps[$];
+      repeat (zeros) keeps.push_back(8'h00);
+      for (int i = 0; i < 3000 / 8; i++) begin
+        keeps.push_back(8'hFF);
+        if (i == 100) repeat (zeros) keeps.push_back(8'h00);
+      end
+      repeat (zeros) keeps.push_back(8'h00);
+      void'(env.send_part(1'b1, 8'($urandom), y, KEEP_GIVEN, SEG_PLAIN, keeps));
+      void'(env.send_part(1'b0, next_tag(), y, KEEP_GIVEN, SEG_PLAIN, keeps));
+      keeps.delete();
+      repeat (zeros) keeps.push_back(8'h00);
+      void'(env.send_part(1'b0, next_tag(), empty, KEEP_GIVEN, SEG_PLAIN, keeps));
+    end
     env.wait_done();
   endtask
 
