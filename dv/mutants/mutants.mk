@@ -9,3 +9,18 @@ mutants: export INDEX_KEEP_GOING = 0
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
 	  --jobs $(MUTANT_JOBS) $(MUTANTS)
+
+# The delta engine has its own table. Its units other than the match unit are
+# caught at the top level, so their mutants run this suite, which stops at the
+# first failing test.
+DELTA_SUITE_TESTS := identical edited unrelated runs literal_runs false_candidates match_ends backward \
+	anchor_lanes sizes delta_limit replay sketch_after_delta empty_base regs counters irq credits \
+	empty_target base_replaced base_too_long target_too_long reset_mid substitution
+DELTA_MUTANTS ?= $(shell tail -n +2 dv/mutants/delta_mutants.tsv | cut -f1)
+
+.PHONY: delta-suite delta-mutants
+delta-suite: $(addprefix delta_,$(DELTA_SUITE_TESTS))
+
+delta-mutants:
+	python3 dv/mutants/run.py --table dv/mutants/delta_mutants.tsv --waivers dv/mutants/delta_waivers.tsv \
+	  --build $(BUILD)/delta_mutants --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) $(DELTA_MUTANTS)
