@@ -21,15 +21,17 @@ $(DMATCH_BUILD)/Vtb_sd_delta_match: $(DMATCH_RTL) $(DMATCH_TB) $(wildcard rtl/in
 	  $(DMATCH_RTL) $(DMATCH_TB) $(abspath $(DMATCH_BUILD)/libtb_sd_delta_match.a) \
 	  $(abspath $(DELTA_MODEL_LIB)) >$(DMATCH_BUILD)/build.log
 
-# Every test runs at each rate, on a fixed seed; match_rate measures the
-# unit's cycles per 8 KiB delta job with nothing stalled.
+# Every test runs at each rate, on a fixed seed and from a random initial
+# state. match_rate measures the unit's cycles per 8 KiB delta job with
+# nothing stalled.
 unit-delta-match: $(DMATCH_BUILD)/Vtb_sd_delta_match
 	@status=0; for t in $(DMATCH_TESTS); do for r in $(DMATCH_RATES); do \
 	  rate=$${r%%:*}; feed=$$(echo $$r | cut -d: -f2); ready=$$(echo $$r | cut -d: -f3); \
 	  dv/bin/run_test.sh $$t.$$rate 300 $< +test=$$t +seed=1 +feed=$$feed +ready=$$ready \
-	    +verilator+seed+1 || status=1; \
+	    +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
 	done; done; \
-	dv/bin/run_test.sh match_rate 300 $< +test=match_rate +seed=1 +feed=100 +ready=100 || status=1; \
+	dv/bin/run_test.sh match_rate 300 $< +test=match_rate +seed=1 +feed=100 +ready=100 \
+	  +verilator+rand+reset+2 || status=1; \
 	exit $$status
 
 UNIT_TESTS += unit-delta-match
