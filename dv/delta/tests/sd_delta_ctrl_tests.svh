@@ -3,11 +3,13 @@
 // Input monitor: first beats of parts as they are accepted
 longint ctrl_part_starts[$];
 longint ctrl_target_starts;
+longint ctrl_last_accept;
 bit     ctrl_part_open;
 
 always @(negedge clk) begin
   if (!tb.rst_n) ctrl_part_open = 1'b0;
   else if (tb.s_axis_tvalid && tb.s_axis_tready) begin
+    ctrl_last_accept = tb.cycle;
     if (!ctrl_part_open) begin
       ctrl_part_starts.push_back(tb.cycle);
       if (!tb.s_axis_tuser) ctrl_target_starts++;
@@ -788,6 +790,11 @@ endtask
 // exactly `taken` target parts have started since the round began.
 task automatic ctrl_credits_held(longint taken, string when);
   ctrl_cycles(100);
+  for (int i = 0; i < 20000; i++) begin
+    @(posedge clk);
+    #2;
+    if (env.source.presenting && env.source.beat_index == 0) break;
+  end
   for (int i = 0; i < 300; i++) begin
     @(negedge clk);
     if (ctrl_target_starts != taken) begin
@@ -805,10 +812,12 @@ endtask
 
 // Rounds of seven short jobs with the result sink stalled: empty sketch
 // targets, 8-byte ones, a mix, a mix with a base part before the fifth
-// target, delta jobs, and a reset while four records are held.
+// target, delta jobs, a reset while four records are held, and a long
+// fourth target whose later beats pass with no credit left.
 task automatic ctrl_credits_jobs(int round);
   for (int i = 0; i < 7; i++) begin
     int size = round == 0 ? 0 : round == 1 || round == 5 ? 8 : 8 * $urandom_range(1, 0);
+    if (round == 6 && i == 3) size = 4096;
     // base parts are not held by the credits
     if (round == 3 && i == 4 || round == 4) ctrl_send(1'b1, 8'(i), ctrl_random($urandom_range(64, 8)));
     ctrl_send(1'b0, 8'(16 * round + i), ctrl_random(size));
@@ -819,7 +828,7 @@ task automatic ctrl_credits();
   longint start;
   ctrl_reset();
   env.enable();
-  for (int round = 0; round < 6; round++) begin
+  for (int round = 0; round < 7; round++) begin
     env.set_ready(READY_ALWAYS, READY_NEVER);
     ctrl_cycles(4);
     start = ctrl_target_starts;
@@ -1141,6 +1150,7 @@ task automatic ctrl_enable_mid();
   bit [31:0] unused;
   bit slverr;
   longint done;
+  int taken_in_access = 0;
   ctrl_reset();
   env.enable();
   env.set_ready(READY_RANDOM, READY_RANDOM);
@@ -1166,6 +1176,7 @@ task automatic ctrl_enable_mid();
     if (tb.cycle != done + 1) fail("bench lost the cycle after the CTRL write");
     accepted = env.source.beats_accepted;
     framed = sd_dm_jobs();
+    if (ctrl_last_accept == done) taken_in_access++;
     for (int i = 0; i < 50000 && !(i >= 300 && env.sb.record_job == framed); i++) begin
       if (tb.s_axis_tready) error($sformatf("TREADY high %0d cycles after CTRL.ENABLE was cleared", i + 1));
       @(negedge clk);
@@ -1176,6 +1187,9 @@ task automatic ctrl_enable_mid();
     if (env.source.beats_accepted != accepted) error("beats accepted while CTRL.ENABLE was clear");
     ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE again");
   end
+  // the beat taken in the access phase belongs to the open part
+  note($sformatf("%0d rounds took a beat in the access phase of the CTRL write", taken_in_access));
+  if (taken_in_access == 0) error("no round had a beat accepted in the access phase of the CTRL write");
   env.set_ready(READY_ALWAYS, READY_ALWAYS);
   ctrl_wait_done();
   ctrl_check_counters("at the end");
