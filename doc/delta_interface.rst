@@ -31,8 +31,10 @@ While ``rst_n`` is low and until the synchronized release, ``s_axis_tready``,
 low. No port accepts a transfer while the logic behind it is in reset.
 ``pready`` is a register that rises one cycle after the release, on the third
 rising edge, and is then high in every access phase. An APB transfer whose
-setup phase falls in reset is not a valid transfer. Its access phase is
-completed with PSLVERR and has no effect.
+setup phase falls before the synchronized release (while ``rst_n`` is low, or
+in the two cycles that end on the first and second rising edges after it
+rises) is not a valid transfer. Its access phase waits for ``pready`` and is
+completed with PSLVERR and no effect.
 
 Reset applies to the whole block. Every register returns to its reset value,
 every part, job, delta and record in flight is lost, and the contents of the
@@ -45,8 +47,8 @@ block or must discard a partial delta and a partial record.
 After reset CTRL.ENABLE is 0 and ``s_axis_tready`` stays low, so a beat
 presented in the first cycle after reset waits until software has written the
 configuration and set CTRL.ENABLE, and until the table is clear. An APB access
-in the first cycle after the release is extended by one cycle, because
-``pready`` is still low there, and then completes normally.
+whose setup phase falls in the first cycle after the release completes
+normally, in its first access phase.
 
 Ports
 -----

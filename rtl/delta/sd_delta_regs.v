@@ -67,8 +67,6 @@ module sd_delta_regs (
   localparam integer LIMIT_W = SD_DELTA_LIMIT_W;
 
   reg ready_q;
-  reg setup_seen_q;
-  reg setup_held_q;
   reg [SEL_W-1:0] sel_q;
   reg [COUNTER_W-1:0] counter_q;
   reg write_q;
@@ -140,40 +138,34 @@ module sd_delta_regs (
     endcase
   end
 
-  // The setup decode is sampled without reset, so that a transfer set up in
-  // the last cycle of reset completes normally once pready rises. A transfer
-  // whose access phase had already begun in reset has no setup seen and fails.
-  always @(posedge clk) begin
-    setup_seen_q <= setup;
-    if (setup) begin
-      sel_q      <= sel_d;
-      counter_q  <= counter_offset[6:3];
-      write_q    <= pwrite;
-      read_ok_q  <= read_ok_d;
-      write_ok_q <= write_ok_d && pstrb == 4'hF;
-      config_q   <= config_d;
-    end
-  end
-
-  wire setup_valid = setup_seen_q || setup_held_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q      <= 1'b0;
-      setup_held_q <= 1'b0;
+      ready_q    <= 1'b0;
+      sel_q      <= SEL_NONE;
+      counter_q  <= {COUNTER_W{1'b0}};
+      write_q    <= 1'b0;
+      read_ok_q  <= 1'b0;
+      write_ok_q <= 1'b0;
+      config_q   <= 1'b0;
     end else begin
-      ready_q      <= 1'b1;
-      setup_held_q <= psel && penable && !ready_q && setup_valid;
+      ready_q <= 1'b1;
+      if (setup) begin
+        sel_q      <= sel_d;
+        counter_q  <= counter_offset[6:3];
+        write_q    <= pwrite;
+        read_ok_q  <= read_ok_d;
+        write_ok_q <= write_ok_d && pstrb == 4'hF;
+        config_q   <= config_d;
+      end
     end
   end
 
   // access phase
   wire access = psel && penable && ready_q;
   wire config_open = !cfg_enable && idle_q;
-  wire write_allowed = setup_valid && write_ok_q && (config_open || !config_q);
-  wire read_allowed = setup_valid && read_ok_q;
+  wire write_allowed = write_ok_q && (config_open || !config_q);
   wire commit = access && write_q && write_allowed;
-  wire capture = access && !write_q && read_allowed && sel_q == SEL_COUNTER_LO;
+  wire capture = access && !write_q && read_ok_q && sel_q == SEL_COUNTER_LO;
 
   assign pready = ready_q;
 
@@ -255,7 +247,7 @@ module sd_delta_regs (
     if (access) begin
       if (write_q) begin
         pslverr = !write_allowed;
-      end else if (read_allowed) begin
+      end else if (read_ok_q) begin
         prdata = read_value;
       end else begin
         pslverr = 1'b1;
