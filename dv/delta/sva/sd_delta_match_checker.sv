@@ -23,7 +23,11 @@ module sd_delta_match_checker (
     input logic [ 7:0] mt_ins_tag,
     // decision state
     input logic        job_q,
-    input logic [16:0] cursor_q
+    input logic [16:0] cursor_q,
+    input logic [ 1:0] phase_q,
+    input logic        head_pop,
+    input logic        cmd_kill,
+    input logic [16:0] read_head_pos
 );
 
   `include "sd_delta_params.vh"
@@ -59,6 +63,14 @@ module sd_delta_match_checker (
   ) |-> mt_free_pos >= $past(
       mt_free_pos
   ));
+  // In the forward compare the free position is the first byte of the
+  // oldest beat still undecided.
+  a_free_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   phase_q == 2'd3 && head_pop && !cmd_kill |=>
+                   mt_free_pos == $past(
+      read_head_pos
+  ) + 17'd8);
   a_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mt_idle |-> mt_free_pos == 17'd0);
   a_base_free_idle :
@@ -137,5 +149,9 @@ bind sd_delta_match sd_delta_match_checker u_sd_delta_match_checker (
     .mt_ins_data     (mt_ins_data),
     .mt_ins_tag      (mt_ins_tag),
     .job_q           (job_q),
-    .cursor_q        (cursor_q)
+    .cursor_q        (cursor_q),
+    .phase_q         (phase_q),
+    .head_pop        (head_pop),
+    .cmd_kill        (cmd_kill),
+    .read_head_pos   (read_head_pos)
 );
