@@ -14,7 +14,6 @@ module sd_delta_regs_checker (
     input logic [ 7:0] cfg_anchor_mask,
     input logic [16:0] cfg_delta_limit,
     input logic        idle_q,
-    input logic        setup_valid,
     input logic        res_done,
     input logic [ 3:0] irq_status_q,
     input logic [ 3:0] irq_enable_q
@@ -37,10 +36,21 @@ module sd_delta_regs_checker (
   a_idle_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> prdata == 32'd0);
 
-  // an access phase without a setup seen out of reset fails
+  // an access phase whose setup phase fell in reset fails
+  logic setup_seen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_seen_q <= 1'b0;
+    end else if (psel && !penable) begin
+      setup_seen_q <= 1'b1;
+    end else if (psel && penable && pready) begin
+      setup_seen_q <= 1'b0;
+    end
+  end
+
   a_stale_access_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && pready && !setup_valid |-> pslverr);
+      psel && penable && pready && !setup_seen_q |-> pslverr);
 
   // configuration changes only while disabled and idle
   a_config_stable :
@@ -74,7 +84,6 @@ bind sd_delta_regs sd_delta_regs_checker u_sd_delta_regs_checker (
     .cfg_anchor_mask(cfg_anchor_mask),
     .cfg_delta_limit(cfg_delta_limit),
     .idle_q         (idle_q),
-    .setup_valid    (setup_valid),
     .res_done       (res_done),
     .irq_status_q   (irq_status_q),
     .irq_enable_q   (irq_enable_q)
