@@ -964,6 +964,34 @@ task automatic ctrl_reset_mid();
   end
 endtask
 
+// Resets at random points of random traffic, some in the table clear of
+// the reset before, and every fifth round drained and counted
+task automatic ctrl_reset_random();
+  ctrl_reset();
+  for (int round = 0; round < 30; round++) begin
+    if ($urandom_range(3, 0) == 0) ctrl_write(SD_DELTA_REG_CTRL, 32'h1, 1'b0, "CTRL.ENABLE while CLEARING");
+    else env.enable();
+    env.set_ready(sd_delta_ready_e'($urandom_range(READY_BURSTS, READY_ALWAYS)),
+                  sd_delta_ready_e'($urandom_range(READY_BURSTS, READY_ALWAYS)));
+    for (int i = 0; i < 8; i++) ctrl_send_random_job(8'(i), 6000);
+    if (round % 5 == 4) begin
+      ctrl_wait_done();
+      ctrl_check_counters($sformatf("round %0d", round));
+    end else ctrl_cycles($urandom_range(3000, 0));
+    ctrl_reset_watched($urandom_range(8, 1));
+    if (round % 3 == 0) begin
+      ctrl_cycles($urandom_range(250, 0));
+      ctrl_reset_watched($urandom_range(3, 1));
+    end
+    ctrl_check_reset_values($sformatf("after reset %0d", round));
+  end
+  env.set_ready(READY_ALWAYS, READY_ALWAYS);
+  env.enable();
+  for (int i = 0; i < 8; i++) ctrl_send_random_job(8'(i), 6000);
+  ctrl_wait_done();
+  ctrl_check_counters("at the end");
+endtask
+
 // A register access and a beat in the first cycle after the release
 task automatic ctrl_reset_first_cycle();
   bit [31:0] value;
@@ -1028,43 +1056,50 @@ task automatic ctrl_reset_first_cycle();
   end
 endtask
 
-// APB accesses set up before the release. One set up while rst_n is low
-// fails with PSLVERR and no effect. One set up in the cycle after rst_n
-// rises has its access phase in the first cycle out of reset, is held there
-// by PREADY and completes normally in the next.
+// APB accesses around the release. rst_n rises two units after the edge
+// that starts cycle r, and the logic leaves reset at the edge that starts
+// r + 2. An access set up while rst_n is low, or in r + 1, fails with
+// PSLVERR and no effect once PREADY rises at the start of r + 3. One set up
+// in r + 2 completes normally in its first access phase, r + 3.
 task automatic ctrl_reset_apb();
   bit [31:0] unused;
   bit slverr;
   longint done;
   ctrl_reset();
   env.enable();
-  for (int round = 0; round < 6; round++) begin
-    int late = round % 2;
+  for (int round = 0; round < 9; round++) begin
+    int setup = round % 3;
+    bit [31:0] value = 32'h1 + 32'(round % 7);
     while (env.apb.busy) @(posedge clk);
     @(posedge clk);
     #3;
     env.reset_enter();
-    if (!late) begin
+    if (setup == 0) begin
       // the whole access waits in reset
       fork
-        env.apb.access(1'b1, SD_DELTA_REG_IRQ_ENABLE, 32'h7, 4'hF, unused, slverr);
+        env.apb.access(1'b1, SD_DELTA_REG_IRQ_ENABLE, value, 4'hF, unused, slverr);
       join_none
     end
     ctrl_cycles($urandom_range(6, 2));
     #2;
     env.reset_leave();
     ctrl_release_cycle = tb.cycle;
-    if (late) begin
-      ctrl_access_at(ctrl_release_cycle + 1, 1'b1, SD_DELTA_REG_IRQ_ENABLE, 32'h7, unused, slverr, done);
-      if (done != ctrl_release_cycle + 3)
-        error($sformatf("access set up in the last cycle of reset ends in cycle %0d, release %0d",
-                        done, ctrl_release_cycle));
-      if (slverr) error("PSLVERR on an access set up after rst_n rose");
-      ctrl_expect(SD_DELTA_REG_IRQ_ENABLE, 32'h7, "IRQ_ENABLE written in the first cycle out of reset");
-    end else begin
+    if (setup == 0) begin
       while (env.apb.busy) @(posedge clk);
       if (!slverr) error("access set up while rst_n was low completed without PSLVERR");
       ctrl_expect(SD_DELTA_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after a write set up in reset");
+    end else begin
+      ctrl_access_at(ctrl_release_cycle + setup, 1'b1, SD_DELTA_REG_IRQ_ENABLE, value, unused, slverr, done);
+      if (done != ctrl_release_cycle + 3)
+        error($sformatf("access set up in cycle %0d ends in cycle %0d, release in %0d",
+                        ctrl_release_cycle + setup, done, ctrl_release_cycle));
+      if (setup == 1) begin
+        if (!slverr) error("access set up in the last cycle of reset completed without PSLVERR");
+        ctrl_expect(SD_DELTA_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after a write set up in the last cycle of reset");
+      end else begin
+        if (slverr) error("PSLVERR on an access set up in the first cycle out of reset");
+        ctrl_expect(SD_DELTA_REG_IRQ_ENABLE, value, "IRQ_ENABLE written in the first cycle out of reset");
+      end
     end
     ctrl_write(SD_DELTA_REG_IRQ_ENABLE, 32'h0, 1'b0, "IRQ_ENABLE");
     env.enable();
@@ -1507,6 +1542,7 @@ task automatic run_ctrl_test(input string name, output bit found);
     "reset_idle": ctrl_reset_idle();
     "reset_mid": ctrl_reset_mid();
     "reset_first_cycle": ctrl_reset_first_cycle();
+    "reset_random": ctrl_reset_random();
     "reset_apb": ctrl_reset_apb();
     "reset_clearing": ctrl_reset_clearing();
     "enable_mid": ctrl_enable_mid();
