@@ -558,3 +558,84 @@ test reused an entry in that window. A bound checker on every write-back entry
 (``dv/sva/sd_index_wb_checker.sv``) now asserts that an entry holds
 ``WB_POST`` until the poster takes its result and is free right after, and
 ``unit-index`` kills m31 through it.
+
+Delta engine
+------------
+
+The delta engine has a table of its own, ``dv/mutants/delta_mutants.tsv``,
+with ids ``d01`` on. Like the table above, it holds deliberate test bugs, each
+applied to a copy of ``rtl/`` and never to a shipped file. It was drawn with
+``python3 dv/mutants/draw.py --block delta --seed delta-2026-12`` over the
+nine units of ``rtl/delta`` and committed before any of its mutants ran. The
+match unit has a bench of its own, so its mutants run ``unit-delta-match``.
+The other units are tested at the top level of ``sd_delta``, so their mutants
+run ``delta-suite``, which builds the top-level bench with the mutant and runs
+24 of its tests in turn, stopping at the first failure. Row ``d15`` left the
+table because its line left the register file, and ``d31`` was added by a
+second draw (``--seed delta-2026-12-b --count 1``). ``make delta-mutants``
+runs the table, with the same runner, verdicts and waiver rules as above and
+the waivers in ``dv/mutants/delta_waivers.tsv``.
+
+Results so far, at the RTL of commit 9078d70:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 15 55
+
+   * - Id
+     - Unit
+     - Verdict
+     - How
+   * - d02
+     - match
+     - killed
+     - checker property ``a_literal_expected`` (run at b0420d4, whose match
+       unit is the same)
+   * - d05
+     - match
+     - killed
+     - ``match_basic`` sees an instruction after END
+   * - d13
+     - match
+     - killed
+     - every match unit test fails, the candidates are never taken
+   * - d20
+     - match
+     - killed
+     - checker property ``a_free_frontier``. The mutant frees the target
+       window 8 bytes late and leaves every instruction right, so the
+       property was added to the match checker to catch it
+   * - d21
+     - match
+     - equivalent
+     - ``python3 dv/mutants/prove.py d21 --table dv/mutants/delta_mutants.tsv
+       --top sd_delta_match --files rtl/delta/sd_delta_match_read.v
+       rtl/delta/sd_delta_match_out.v rtl/delta/sd_delta_match.v`` proves it
+       with Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``). The
+       left operand of the shift is widened to the 8 bits of its context before
+       the shift, so the narrower constant gives the same value. The same
+       script reports d20 as not proven
+   * - d11
+     - anchor
+     - waived
+     - its reason is in ``dv/mutants/delta_waivers.tsv``. It was not run. The
+       default lane is taken only when no lane holds an anchor, so the mutant
+       changes only fields that every reader ignores while the anchor flag is
+       low. A proof of this needs the whole engine, because the anchor unit's
+       own ports do change
+   * - d22
+     - sketch
+     - not run
+     - expected to survive. The sketch forms each constant M as a positive
+       part minus a negative part, and the negative part is derived from the
+       positive one, so any positive part gives the same products modulo 2^32.
+       An equivalence proof of the unit was started and had not finished
+   * - others
+     - ingress, anchor, table, store, emit, result, registers
+     - not run
+     - their baseline (``delta-suite`` on the unmutated copy) passes, but on
+       the shared machine each mutant took about a quarter of an hour to build
+       and run, and none of them had finished
+
+CI runs the match unit's share (d02, d05, d13, d20). The other rows join CI
+once they have been run.

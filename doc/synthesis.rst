@@ -397,3 +397,81 @@ while in Icarus the same bench and netlist stay in step with the RTL over 3,000
 cycles (1,478 beats and 236 cuts). The cause is the UDP race described above.
 The test is listed in the known failures. With the Liberty cell functions the
 same unit netlist passes the same test, and seeds 2 and 3 pass as well.
+
+Delta engine
+------------
+
+The delta engine is synthesized on its own with the same flow, config and SDC
+(``make synth-delta``, and ``make synth-units-delta`` with its units kept
+apart). Its RAMs map to 32 macros: eight ``fakeram7_256x256`` for the 64 KiB
+base buffer, eight ``fakeregfile_128x64`` for the 8 KiB target window and
+sixteen ``fakeram7_256x34`` for the anchor table.
+
+At commit b0420d4 the whole engine meets 575 MHz at the slow corner before
+placement with 183.7 ps of worst slack and no negative slack (``make
+synth-delta``). The units, kept apart (``make synth-units-delta``), are listed
+below. Keeping them apart stops some optimization across their ports, so the
+sum is a little above the flat count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+   * - ingress
+     - 3,081
+     - 574
+     - 0
+   * - anchor
+     - 23,387
+     - 2,180
+     - 0
+   * - sketch
+     - 22,618
+     - 2,251
+     - 0
+   * - anchor table
+     - 10,826
+     - 1,714
+     - 16
+   * - store
+     - 9,814
+     - 589
+     - 16
+   * - match
+     - 15,676
+     - 2,504
+     - 0
+   * - emit
+     - 4,110
+     - 563
+     - 0
+   * - result
+     - 9,409
+     - 1,830
+     - 0
+   * - registers
+     - 4,029
+     - 674
+     - 0
+   * - top level and reset synchronizer
+     - 9
+     - 2
+     - 0
+   * - total (units kept apart)
+     - 102,959
+     - 12,881
+     - 32
+   * - whole engine (``make synth-delta``)
+     - 100,219
+     - 12,738
+     - 32
+
+No unit is above the 40,000 cells of a layout run. The engine as a whole is
+well above the 60,000 cells that its plan expected. Most of the difference is
+in two places. The anchor unit holds eight copies of the 256-word hash table
+as logic, one per byte lane, and the sketch holds twelve 32-bit constant
+multipliers. The register file was changed after b0420d4 (its setup decode is
+reset again), and the figures above were not taken again after that change.

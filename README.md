@@ -6,7 +6,8 @@ hash at 8 bytes per cycle, hashes every chunk with SHA-256 in eight interleaved
 engines, resolves each digest against a dedup index in memory with 24 lookups
 and up to 16 bucket reads in flight, and emits one record per chunk in cut
 order. The RTL is Verilog-2005 and runs on one clock, with a target of 575 MHz
-on ASAP7.
+on ASAP7. The repository also holds a companion block that is used alone, the
+delta engine `sd_delta` (see Delta engine below).
 
 ```
             +------------+   +----------+   +-----------------+   +-------------+
@@ -52,8 +53,12 @@ on ASAP7.
 | Index protocol models | `doc/index_protocol.rst` | Murphi models of the index |
 | Synthesis | `doc/synthesis.rst` | whole-build synthesis, paths and cells per unit |
 | Layout | `doc/layout.rst` | unit-by-unit layout, constraints and results |
+| Stord-CDC delta engine interface specification | `doc/delta_interface.rst` | ports, jobs, anchors, sketch, matching, delta format, records, registers |
+| Stord-CDC delta engine microarchitecture | `doc/delta_design.rst` | units of the delta engine and the interfaces between them |
+| Delta engine design review | `doc/delta_design_review.rst` | failing cases found in the delta engine's plan, their fixes and covering tests |
 
-The register offsets and fields are also given in the C header `sd_regs.h`.
+The register offsets and fields are also given in the C headers `sd_regs.h`
+(Stord-CDC) and `sd_delta_regs.h` (delta engine).
 
 ## Running
 
@@ -69,15 +74,18 @@ the unrelated S-Lang library and its Yosys has no `read_slang`.
 
 | Command | What it does |
 | --- | --- |
-| `make test` | reference model self-test, unit benches and top-level tests of both builds (also plain `make`) |
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys elaboration of both builds, fails on latches, loops and bad nets |
+| `make test` | reference model self-tests, unit benches and top-level tests of both builds and of the delta engine (also plain `make`) |
+| `make lint` | Verilator `-Wall` and slang on both builds and the delta engine |
+| `make elab` | Yosys elaboration of both builds and the delta engine, fails on latches, loops and bad nets |
 | `make perf` | throughput, latency, reads in flight and ring stress at the top level |
 | `make formal` | SymbiYosys proofs (Formal proofs) |
 | `make coverage` | line and branch coverage of the RTL and the cover points, fails below 90% |
 | `make mutants` | the planted-fault table of Mutation testing against the unit benches |
+| `make delta-perf` | the delta engine's performance figures at the top level |
+| `make delta-mutants` | the delta engine's planted-fault table (Mutation testing, section Delta engine) |
 | `make cutcheck` | the model's cuts of a data file against a cut list (see Known issues) |
 | `make synth` | ASAP7 synthesis of both builds (`SD_BUILD=rabin` or `gear` for one) and slow-corner timing |
+| `make synth-delta`, `make synth-units-delta` | the same for the delta engine, whole and with its units kept apart |
 | `make synth-units` | the same with the units kept apart, for the cells per unit |
 | `make pnr` | unit-by-unit layout on ASAP7, checked at the WC and BC corners (Layout) |
 | `make netlist` | netlist tests: reset from X in Icarus, and `single_random` on the whole netlist with Liberty cell functions |
@@ -190,6 +198,63 @@ reference model) passes in Verilator on the whole Rabin netlist, with cell
 functions read from the ASAP7 Liberty files (`make netlist-test
 NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
 
+## Delta engine
+
+The repository's second block, `sd_delta`, is a companion of Stord-CDC that
+is used alone, with its own top, file list `rtl/sd_delta.f`, registers, C
+header `sd_delta_regs.h`, documents and tests. For every chunk it computes a
+similarity sketch of three 64-bit super-features. When software sends a base
+chunk ahead of the chunk, it also encodes the chunk as a delta of COPY and
+INSERT instructions against that base, at 8 bytes per cycle on one clock.
+
+```
+            +------------+   +-----------+   +-------------+
+ s_axis --->| ingress    |-->| anchor    |-+>| sketch      |---------------+
+ (TUSER,    | packing,   |   | 8 hashes  | | +-------------+               |
+  TID)      | framing    |   | per beat  | +>| table 4,096 |--+ candidates |
+            +------------+   +-----------+ | +-------------+  v            |
+                                           +>| store       |<>| match     | |
+                                             | base 64 KiB |  | cursor,   | |
+                                             | window 8 KiB|  | compares  | |
+                                             +-------------+  +-----+-----+ |
+ m_axis_delta <-------------------------------------------| emit     |<--+ |
+ m_axis_result <--- result (records in job order) <--------+----------+<---+
+ apb ---> sd_delta_regs
+```
+
+- AXI4-Stream input of 64 bits with any TKEEP pattern. TUSER marks base and
+  target parts, TID tags the job, parts hold 0 to 65,536 bytes.
+- Content-defined anchors from a 16-byte cyclic-polynomial window hash, with a
+  programmable mask and an 8-byte gap, the same in base and target.
+- Sketch of twelve features and three super-features for every target.
+- Anchor table of 4,096 entries with a base epoch, 64 KiB base buffer and an
+  8 KiB target window in ASAP7 macros.
+- Match unit with backward and forward compares at 8 bytes per cycle, a
+  same-diagonal resume after a single differing byte and INSERTs of at most
+  4,096 literals, a pure function of the job's bytes and the registers.
+- Byte-packed delta on its own AXI4-Stream port with DELTA_LIMIT, and one
+  record of eight beats per job in job order, with result credits.
+- APB4 registers, nine 64-bit counters and an interrupt.
+
+### Delta engine results
+
+The simulation figures were measured at commit 441488d with seed 1. Input
+bytes count base and target bytes over a steady window with both sinks always
+ready.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| sketch jobs, random 8 KiB chunks, input bytes per cycle | at least 7.5 | 8.000 | `make delta_perf_sketch` |
+| delta jobs, random 8 KiB base, target with 8 edits of 1 to 64 bytes, input bytes per cycle | at least 7.0 | 7.611 | `make delta_perf_delta` |
+| same, 1% single-byte substitutions, input bytes per cycle | reported | 7.389 | `make delta_perf_edits1` |
+| one substituted byte in a random 8 KiB target, instructions | exactly 3 | 3 in 16 of 16 jobs | `make delta_substitution` |
+| random 8 KiB pairs with 1% edits that share a super-feature, C model alone | most | 60 of 100 | `make delta_model_selftest` |
+| top-level tests, match unit bench and model self-test | all pass | 71 verdicts, all PASS | the `delta_*` and `unit-delta-match` targets of `make test` |
+| worst slack, slow corner, 575 MHz, before placement | at least 0 | +183.7 ps (commit b0420d4) | `make synth-delta` |
+| cells, whole engine | near 60,000 (plan) | 100,219, with 12,738 flops and 32 RAM macros (commit b0420d4) | `make synth-delta` |
+| largest unit | at most 40,000 cells | anchor unit, 23,387 (commit b0420d4) | `make synth-units-delta` |
+
+
 ## Known issues
 
 - The chunking rules and the Rabin polynomial are the specification's and have
@@ -280,6 +345,26 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   `final_lengths` and `second_pass` on seeds 2 to 6 only. The 18 tests added to
   the sweep later ran on seeds 1 to 3 or more when they were written, and not
   under `make sweep`.
+- Delta engine: the whole engine synthesizes to 100,219 cells, well above the
+  60,000 cells that its plan expected (Synthesis, section Delta engine). The
+  anchor unit's eight copies of the hash table in logic and the sketch's twelve
+  constant multipliers take most of it. No unit is above the 40,000 cells of a
+  layout run.
+- Delta engine: it has not been laid out (`make pnr` has no run of it), and
+  its netlist has had no simulation. `dv/netlist` has no Icarus models of the
+  `fakeram7_256x256` and `fakeram7_256x34` macros that it uses.
+- Delta engine: code coverage, formal proofs and the seed sweep have not been
+  run on it, and `make coverage` measures sd_top alone.
+- Delta engine: of its 30 planted faults (Mutation testing, section Delta
+  engine) only the shares named there have been run. The others have not been
+  run yet and are not in CI.
+- Delta engine: with 1% single-byte edits, 60 of 100 random 8 KiB pairs share
+  a super-feature with their base in the model's self-test. That is most of
+  them, as the plan asks, but a sketch of fewer features per super-feature
+  would find more of them.
+- Delta engine: a 64-bit counter's high word cannot become non-zero in
+  simulation, so the LO-read capture of the high word is checked only with a
+  high word of zero.
 - The CI time has not been measured on an idle machine. At e42c230 `.ci/run`
   took 3,300 s on five of the eight cores, beside one or two layout runs (test
   1,602 s, coverage 815 s, mutants 732 s). Its 10,870 s of CPU come to 23
