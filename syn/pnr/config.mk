@@ -7,6 +7,7 @@
 #   SD_RUN           run name, used as the flow's design nickname
 #   SD_BUILD_DEFINE  SD_BUILD_RABIN or SD_BUILD_GEAR
 #   SD_UTIL          core utilization in percent (default 40)
+#   SD_HOLD_MARGIN   hold repair margin in ps, empty for none
 #   SD_PARAMS_DIR    folder with the run's sd_params.vh, searched first
 export PLATFORM = asap7
 export DESIGN_NAME = $(SD_UNIT)
@@ -46,6 +47,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(or $(SD_UTIL),40)
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
+
+# Hold repair after CTS and global routing meets its paths on estimated
+# wires, and the extracted wires of the routed design can take a few ps back.
+# loop_gear and front missed hold at BC by 1.6 and 2.1 ps that way, at RAM
+# macro pins that ask for 50 ps of hold, so their repair keeps a margin of
+# 25 ps (set per run in run.sh).
+ifneq ($(SD_HOLD_MARGIN),)
+export HOLD_SLACK_MARGIN = $(SD_HOLD_MARGIN)
+endif
 
 # Last-gasp repair is skipped for run time. Units that miss are fixed in RTL.
 export SKIP_LAST_GASP = 1

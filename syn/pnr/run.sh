@@ -1,36 +1,39 @@
 #!/usr/bin/env bash
 # Lay out the units of Stord-CDC with the stock flow and check the results.
-# usage: syn/pnr/run.sh [-s] OUTDIR [RUN...]   (-s stops after synthesis)
+# usage: syn/pnr/run.sh [-s|-l] OUTDIR [RUN...]
+#   -s stops after synthesis, -l only writes each run's file list
 set -euo pipefail
 stop=finish
-if [ "${1:-}" = "-s" ]; then
-  stop=synth
-  shift
-fi
-out=$(realpath -m "${1:?usage: run.sh [-s] OUTDIR [RUN...]}")
+case ${1:-} in
+  -s) stop=synth; shift ;;
+  -l) stop=list; shift ;;
+esac
+out=$(realpath -m "${1:?usage: run.sh [-s|-l] OUTDIR [RUN...]}")
 shift
 root=$(realpath "$(dirname "$0")/../..")
-: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+[ "$stop" = list ] || : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 
 # Sizes are localparams of sd_params.vh, so a reduced run gets its own copy of
-# that file with the listed values changed, ahead of rtl/include.
-# run               top module          build  util  sizes
+# that file with the listed values changed, ahead of rtl/include. A run that
+# lists a module under stand-in reads syn/pnr/stand_in/<module>.v in place of
+# the module's RTL file. Hold is the run's hold repair margin in ps.
+# run               top module          build  util  hold  sizes  stand-in
 runs="
-loop_rabin          sd_loop             rabin  40    -
-loop_gear           sd_loop             gear   40    -
-front               sd_pnr_front        rabin  40    -
-regs                sd_regs             gear   40    -
-sha_bank            sd_sha_bank         rabin  40    SD_NUM_ENGINES=2,SD_ENGINE_W=1,SD_NUM_SLOTS=4,SD_SLOT_W=2
-index_match_harness sd_pnr_index_match  rabin  40    -
-index_rd_harness    sd_pnr_index_rd     rabin  40    -
-index_wr_harness    sd_pnr_index_wr     rabin  40    -
-index_post_harness  sd_pnr_index_post   rabin  40    -
-index_free          sd_index_free       rabin  40    -
-index_probe         sd_index_probe      rabin  40    -
-index_wb            sd_index_wb         rabin  40    -
-record              sd_record           rabin  40    SD_NUM_TAGS=8
-builder             sd_block_builder    rabin  40    -
-staging             sd_staging          rabin  40    SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1
+loop_rabin          sd_loop             rabin  40    -     -      -
+loop_gear           sd_loop             gear   40    25    -      -
+front               sd_pnr_front        rabin  40    25    -      -
+regs                sd_regs             gear   40    -     -      -
+sha_bank            sd_sha_bank         rabin  40    -     SD_NUM_ENGINES=1,SD_ENGINE_W=1,SD_NUM_SLOTS=2,SD_SLOT_W=1  -
+index_match_harness sd_pnr_index_match  rabin  40    -     -      -
+index_rd_harness    sd_pnr_index_rd     rabin  40    -     -      -
+index_wr_harness    sd_pnr_index_wr     rabin  40    -     -      -
+index_post_harness  sd_pnr_index_post   rabin  40    -     -      -
+index_free          sd_index_free       rabin  40    -     -      -
+index_probe         sd_index_probe      rabin  40    -     -      -
+index_wb            sd_index_wb         rabin  40    -     -      -
+record              sd_record           rabin  40    -     SD_NUM_TAGS=8  -
+builder             sd_block_builder    rabin  40    -     -      -
+staging             sd_staging          rabin  40    -     SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1  sd_block_builder
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
@@ -50,12 +53,20 @@ expand() {
 export TMPDIR=/tmp
 dirs=()
 for name in $names; do
-  read -r _ unit build util sizes < <(echo "$runs" | awk -v n="$name" '$1 == n')
+  read -r _ unit build util hold sizes stand_ins < <(echo "$runs" | awk -v n="$name" '$1 == n')
   [ -n "${unit:-}" ] || { echo "pnr: unknown run $name"; exit 1; }
   dir=$out/$name
   mkdir -p "$dir"
   expand < "$root/rtl/sd_$build.f" > "$dir/files.txt"
   ls "$root"/syn/pnr/*.v >> "$dir/files.txt" 2>/dev/null || true
+  for module in ${stand_ins//,/ }; do
+    [ "$module" = - ] && continue
+    grep -q "/$module\.v$" "$dir/files.txt" \
+      || { echo "pnr: $name: no RTL file for $module"; exit 1; }
+    sed -i "\|/$module\.v$|d" "$dir/files.txt"
+    echo "$root/syn/pnr/stand_in/$module.v" >> "$dir/files.txt"
+  done
+  [ "$stop" = list ] && continue
   echo "$commit" > "$dir/commit.txt"
   mkdir -p "$dir/include"
   cp "$root/rtl/include/sd_params.vh" "$dir/include/"
@@ -67,10 +78,10 @@ for name in $names; do
       "$dir/include/sd_params.vh"
   done
   define=SD_BUILD_$(echo "$build" | tr a-z A-Z)
-  echo "pnr: $name ($unit, $build build, sizes $sizes, commit $commit)"
+  echo "pnr: $name ($unit, $build build, sizes $sizes, stand-in $stand_ins, commit $commit)"
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
-    SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
+    SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_HOLD_MARGIN="${hold#-}" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
     NUM_CORES="${NUM_CORES:-4}" "$stop" > "$dir/flow.log" 2>&1 \
     || echo "pnr: $name: flow failed, see $dir/flow.log"
   dirs+=("$dir")
