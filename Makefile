@@ -49,6 +49,9 @@ LINT_SLANG := -q -Weverything -Wno-unused-parameter --error-limit=0
 # The layout harnesses under syn/pnr read the Rabin sources with every other
 # top module, which slang would report as unused.
 LINT_HARNESSES := sd_pnr_front sd_pnr_index_match sd_pnr_index_rd sd_pnr_index_wr sd_pnr_index_post
+# A stand-in under syn/pnr/stand_in takes the place of a module in one layout
+# run, so it is linted in that run's file list (run:top) at the full sizes.
+LINT_STAND_INS := staging:sd_staging
 
 lint:
 	@for b in $(BUILDS); do \
@@ -61,6 +64,14 @@ lint:
 	  echo "lint: layout harness $$top"; \
 	  $(VERILATOR) $(LINT_VERILATOR) -f rtl/sd_rabin.f syn/pnr/*.v --top-module $$top; \
 	  $(SLANG) $(LINT_SLANG) -Wno-unused-def -Werror -f rtl/sd_rabin.f syn/pnr/*.v --top $$top; \
+	done
+	@for run_top in $(LINT_STAND_INS); do \
+	  run=$${run_top%:*}; top=$${run_top#*:}; list=$(BUILD)/lint/$$run.f; \
+	  echo "lint: layout stand-in run $$run"; \
+	  bash syn/pnr/run.sh -l $(BUILD)/lint/pnr $$run; \
+	  sed "s|^$(CURDIR)/||" $(BUILD)/lint/pnr/$$run/files.txt > $$list; \
+	  $(VERILATOR) $(LINT_VERILATOR) +define+SD_BUILD_RABIN -Irtl/include -f $$list --top-module $$top; \
+	  $(SLANG) $(LINT_SLANG) -Wno-unused-def -Werror -DSD_BUILD_RABIN -Irtl/include -f $$list --top $$top; \
 	done
 
 # elab: Yosys reads each build whole and fails on latches, loops and bad nets
