@@ -17,15 +17,19 @@ The front end is a small harness under ``syn/pnr`` that wires the reset
 synchronizer, ingress, issue scheduler and context table exactly as
 ``sd_top`` does, so the paths between them are timed as in the block.
 Four sub-modules of the index are laid out in harnesses as well (see Index
-harnesses below).
+harnesses below), and the ``staging`` run reads a stand-in in place of the
+block builder (see Staging without the builder).
 
 The sizes of the block (streams, engines, slots, tags, index entries) are
 localparams in the size include, not module parameters. A reduced run
 therefore gets its own copy of that include with the listed values changed,
 placed ahead of ``rtl/include``, and the RTL itself is read unchanged. For
-example the ``sha_bank`` run builds the bank with two engines and four slots
-instead of eight engines and sixteen slots. A reduced run is a layout of the
-same logic at fewer copies and is not a configuration of the product.
+example the ``sha_bank`` run builds the bank with one engine and its two
+interleaved slots instead of eight engines and sixteen slots. An engine with
+its two slots is the piece that the bank repeats, and at two engines and four
+slots (40,522 cells) the run needed 14.1 GB in detailed routing and did not
+finish. A reduced run is a layout of the same logic at fewer copies and is not
+a configuration of the product.
 
 The cell counts are those of the flow's own synthesis of each top module, read
 from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
@@ -75,10 +79,9 @@ given for reference.
    * - ``sha_bank``
      - ``sd_sha_bank``
      - Rabin
-     - 2 engines and 4 slots of 8 and 16
-     - 40,522
-     - two ``sd_sha_engine`` (19,472 each alone) with two ``sd_sha_slot``
-       each
+     - 1 engine and 2 slots of 8 and 16
+     - 20,963
+     - one ``sd_sha_engine`` (19,472 alone) with its two ``sd_sha_slot``
    * - ``index_match_harness``
      - ``sd_pnr_index_match`` (harness)
      - Rabin
@@ -141,9 +144,9 @@ given for reference.
      - ``sd_staging``
      - Rabin
      - 8 chunk tags of 64, 2 slots of 16
-     - 45,665
-     - ``sd_dispatch``, ``sd_tag_pool``, ``sd_block_builder``, sixteen ring
-       macros (``fakeram_256x128``) behind ``sd_ram_1p``
+     - 33,924
+     - ``sd_dispatch``, ``sd_tag_pool``, stand-in for ``sd_block_builder``,
+       sixteen ring macros (``fakeram_256x128``) behind ``sd_ram_1p``
 
 At full size and the release sources (``make synth-units``, Rabin build) the
 bank is 165,783 cells, the index 130,775, the record unit 48,093 and staging
@@ -152,16 +155,19 @@ sizes, because its entry numbers are tied to the 4-bit AXI ID (the posting
 queue needs more than 16 entries in all, and a build with 2 probe and 2
 write-back entries does not elaborate). It is therefore laid out by its
 sub-modules, four of them inside harnesses. The block builder alone is 32,384
-cells and does not shrink with the tags, so ``staging`` stays above the limit
-even at 8 tags and 2 slots. We keep it, because it is the only run that contains
-``sd_staging`` and ``sd_dispatch``, and lay out the builder once more at full
-size.
+cells (see Block builder size), and with it ``staging`` was 45,665 cells even
+at 8 tags and 2 slots. The ``staging`` run therefore holds the rings, the
+space accounting, dispatch and the tag pool with a stand-in in place of the
+builder, and the builder is laid out in a run of its own at full size.
 
 Together the runs contain every module under ``rtl/``. Two pieces of glue are
 laid out only inside the full block. One is ``sd_top`` itself, which is wiring,
 the idle AND and the reset synchronizer, and the synchronizer is laid out in
-``front``. The other is the top of ``sd_index`` (about 1,000 cells), which wires the entries to the compare, read, write and posting
-logic.
+``front``. The other is the top of ``sd_index`` (about 1,000 cells), which
+wires the entries to the compare, read, write and posting logic. The ports
+between dispatch and the builder are timed on both sides, but each side
+against a flop or a port budget, not against the other (see Staging without
+the builder).
 
 The Gear build differs from the Rabin build only in the loop, the context's
 history and the register file's Gear table port. The loop is therefore laid
@@ -267,6 +273,106 @@ between them. Those paths are timed only before placement, in the
 whole-design synthesis (``make synth``). The ports that a harness keeps are
 constrained like those of every other run.
 
+Staging without the builder
+---------------------------
+
+The ``staging`` run reads ``syn/pnr/stand_in/sd_block_builder.v`` in place of
+the builder's RTL file. The stand-in has the builder's module name and ports,
+so ``sd_staging``, ``sd_dispatch`` and ``sd_tag_pool`` are read unchanged. Its
+502 input bits are captured by ``sd_pnr_fold`` and folded into eight bits,
+and these eight bits feed an ``sd_pnr_load`` chain that drives its 681 output
+bits. Every output of dispatch into the builder thus ends at a flop and stays
+observable, and every input of dispatch from the builder starts at a flop and
+cannot be tied to a constant, so synthesis keeps the logic on both sides. The
+stand-in adds at most 1,700 cells (the capture, fold and load flops and the
+XOR gates), and the run is 33,924 cells instead of 45,665.
+
+``run.sh`` makes the swap for one run only. A run that names a module in its
+stand-in column gets the RTL file of that module removed from its file list
+and the file of the same name under ``syn/pnr/stand_in`` added. The stand-in
+is not under ``syn/pnr`` itself, so no other run and no lint of the product
+reads a second ``sd_block_builder``. ``make lint`` lints it with Verilator and
+slang in the file list of the ``staging`` run (``run.sh -l`` writes the list
+without running the flow), at the full sizes.
+
+As with the index harnesses, the paths between dispatch and the builder are
+timed in two halves. In ``staging`` they run from dispatch to a capture flop
+or from a load flop to dispatch, with a whole clock period, and in ``builder``
+they are ports with the 20% budget of every run. The whole path is timed only
+before placement, in ``make synth``.
+
+Block builder size
+------------------
+
+The block builder is 32,384 cells in the flow's synthesis at the release
+sources, of which only 2,687 are flops. It holds no per-slot block buffer (the
+64-byte buffer of each hash slot sits in the SHA-256 bank). Its flops are the
+five gathered ring words (640) and the block register (512), the slot table
+of 16 entries and the per-stream sequences. The cell types of the
+``synth_stat`` report give 3,461 two-input buffers (``BUFx2``) and about
+26,000 gates.
+
+To find where the gates go, we synthesized copies of the builder with one
+construct replaced at a time, in a scratch folder outside the repository, with
+the flow's synthesis as in ``run.sh -s``. The RTL itself is unchanged. The
+cells that each construct costs are the difference to the release count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 12 12
+
+   * - Construct
+     - Replaced by
+     - Cells
+     - Cost
+   * - release sources, 16 slots
+     -
+     - 32,384
+     -
+   * - byte pointer of each slot's stream, ``wr_byte[slot_stream_q[q]]``
+       (16 slots, 13 bits from 16 streams) in the eligibility test
+     - ``wr_byte[q]``
+     - 26,510
+     - 5,874
+   * - final sequence of each slot's stream,
+       ``fin_seq_q[slot_stream_q[q]]`` (16 slots, 7 bits from 16 streams)
+     - ``fin_seq_q[q]``
+     - 29,377
+     - 3,007
+   * - rotate into place, one 640-bit shift per byte lane by
+       ``{form_off_q, 3'b000} + 8 * lane`` (64 lanes)
+     - ``gather_flat[8*lane+:8]``
+     - 26,525
+     - 5,859
+   * - the same rotate written as a 16-way byte choice per lane
+     - ``gather_flat[8*lane+:128] >> {form_off_q, 3'b000}``
+     - 32,778
+     - (+394)
+   * - all three constructs replaced
+     -
+     - 16,969
+     - 15,415
+   * - release sources at 2 slots (``SD_NUM_SLOTS = 2``)
+     -
+     - 13,643
+     - 1,339 per slot
+
+Two per-slot look-ups of per-stream state account for 8,881 cells, more than
+a quarter of the builder. Every cycle each of the 16 slots selects its
+stream's staged byte pointer and final sequence from all 16 streams, which
+is a 16 by 16 crossbar of 20 bits. The rotate costs 5,859 cells, because
+each of the 64 byte lanes has its own 16-way choice of byte (about 7,700
+two-input multiplexers in all) and none is shared, and the flow maps the
+other form to the same size. A shift of the whole block in four shared
+stages would need about 2,000 multiplexers. With the look-ups and the slot
+table, the builder grows by 1,339 cells per slot. It does not shrink with the
+tags, and at two slots it is still 13,643 cells.
+
+These figures point at the RTL, not at the flow. A change there would reduce
+the builder by up to half, but the RTL of release 1.0 is frozen, so it is
+listed under the known issues of the README and the builder is laid out as it
+is.
+
 Constraints
 -----------
 
@@ -309,7 +415,14 @@ command line, so every run uses the same settings:
   2 um (the pin-bound index sub-modules are laid out in harnesses, so they
   need no larger die);
 - last-gasp timing repair skipped to save run time, because a unit that
-  misses is fixed in the RTL.
+  misses is fixed in the RTL;
+- a hold repair margin of 25 ps (``HOLD_SLACK_MARGIN``) in ``loop_gear`` and
+  ``front``, whose earlier attempts missed hold at a RAM macro pin by a few
+  picoseconds (see Results). The flow uses the margin in the hold repair after
+  CTS and after global routing, so that repair overfixes hold by 25 ps on the
+  estimated wires and keeps the headroom after detailed routing. The margin
+  is set in the hold column of a run's line in ``run.sh``, and ``config.mk``
+  passes it to the flow.
 
 After the final report the flow sources ``syn/pnr/signoff.tcl``. It writes the
 worst setup and hold slack of each corner, recovery and removal included,
