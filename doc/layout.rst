@@ -33,11 +33,9 @@ a configuration of the product.
 
 The cell counts are those of the flow's own synthesis of each top module, read
 from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
-``make pnr``). The counts of the four index harness runs, ``index_free``,
-``index_probe``, ``index_wb``, ``regs`` and ``front`` are those of the release
-sources, and the others were taken before the index read ID pool and the
-record locator RAM. Full-size counts of units that exceed the run limit are
-given for reference.
+``make pnr``). Every count is that of the release sources except that of
+``loop_rabin``, which was taken at 4268c66 with the same loop RTL.
+Full-size counts of units that exceed the run limit are given for reference.
 
 .. list-table::
    :header-rows: 1
@@ -132,7 +130,7 @@ given for reference.
      - ``sd_record``
      - Rabin
      - 8 chunk tags of 64
-     - 26,435
+     - 26,699
      - ``sd_record_table``, digest table
    * - ``builder``
      - ``sd_block_builder``

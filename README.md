@@ -221,6 +221,13 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   The `staging` run is 45,665 cells even at 8 tags and 2 slots, above the
   40,000-cell limit of a run, because the block builder does not shrink. The
   `sd_index` and `sd_top` glue is laid out only within the whole block.
+- The block builder is 32,384 cells with only 2,687 flops and no per-slot
+  block buffer. Each of its 16 slots looks up its stream's staged byte pointer
+  and final sequence from all 16 streams every cycle, which takes 8,881 cells,
+  and the rotate of the gathered ring words into the block is 64 separate
+  byte choices, which take 5,859 (Layout, section Block builder size). The
+  builder grows by 1,339 cells per slot, so it stays large in any reduced run.
+  The RTL of release 1.0 is frozen, and the builder is laid out as it is.
 - The index sub-modules carry their wide internal buses as ports, and alone
   they cannot be laid out at the partition's utilization (`index_rd` and
   `index_post` failed twice that way). They are now laid out in harnesses that
