@@ -443,7 +443,8 @@ were made on a clone of it. Commits 930ab54 and 1587913 have the same RTL and
 differ from e7f0f2d in documents, verification scripts and ``syn/pnr``. The loop runs are from commit 4268c66, whose loop
 (``sd_loop``, its stages and byte steps, ``sd_ram_1p``) is the same at
 e7f0f2d, and the checkouts 812794a and 32696ff differ from 4268c66 only under
-``syn/pnr``. The runs at 57ce9ea and 7323da8 contain an earlier index and
+``syn/pnr``. Commit ad64a21 has the RTL of e7f0f2d and adds the hold margin,
+the stand-in column and the one-engine size of ``sha_bank`` to ``syn/pnr``. The runs at 57ce9ea and 7323da8 contain an earlier index and
 record unit, and they show only where those runs stop. The figures are those
 printed by ``syn/pnr/check.py`` (``make pnr`` runs it on every run). Slack is
 in picoseconds and includes recovery and removal. The run time is the sum of
@@ -542,7 +543,18 @@ builds at a load of 5 to 25, so it is an upper bound.
      - 0
      - 141
      - fail, BC hold (see below)
-   * - ``sha_bank``
+   * - ``loop_gear``, third attempt, 25 ps hold margin
+     - ad64a21
+     - 10,026
+     - 230.0
+     - 58.9
+     - 779.4
+     - 21.3
+     - 0
+     - 0
+     - 163
+     - pass
+   * - ``sha_bank``, first attempt, 2 engines and 4 slots
      - 930ab54
      - 40,522
      - -
@@ -553,6 +565,17 @@ builds at a load of 5 to 25, so it is an upper bound.
      - -
      -
      - stopped in detailed routing at 14.1 GB, 5,443 violations open (see below)
+   * - ``sha_bank``, second attempt, 1 engine and 2 slots
+     - ad64a21
+     - 20,963
+     - 593.6
+     - 89.7
+     - 968.3
+     - 36.5
+     - 0
+     - 0
+     - 162
+     - pass
    * - ``index_post_harness``
      - 1587913
      - 13,111
@@ -709,8 +732,9 @@ the clock reached that macro about 94 ps after the launching register, and the
 macro asks for 50 ps of hold. Hold repair fixed the path against the
 global-routing estimates, and the extracted wires after detailed routing left
 it 1.6 ps short. This is a matter of the clock tree and of hold repair, not of
-the RTL. A third attempt would raise ``HOLD_SLACK_MARGIN``, so that hold
-repair keeps headroom at the macro pins. Setup has 234 ps of margin at WC.
+the RTL. The third attempt therefore raises ``HOLD_SLACK_MARGIN``, so that
+hold repair keeps headroom at the macro pins. Setup has 234 ps of margin at
+WC.
 
 The first ``front`` attempt reached 70% of detailed routing, with 2,424
 violations still open, when the machine ran out of memory and the kernel
@@ -742,8 +766,30 @@ entered detailed routing. There it peaked at 14.1 GB, more than any other run,
 and after its first pass and 60% of the second it still had 5,443 violations
 open. We stopped it there, because its remaining passes would not have ended
 in the time we had, and at 14.1 GB it could not run beside a second layout and
-CI. It is a miss after one attempt at these sizes. A second attempt would run
-alone on the machine, or at one engine and two slots.
+CI. It is a miss after one attempt at these sizes.
+
+The third ``loop_gear`` attempt and the second ``sha_bank`` attempt, at one
+engine and two slots, ran side by side at three threads each, on a machine
+loaded to 11 to 17 by other builds. ``loop_gear`` ran with a hold margin of
+25 ps. Hold repair after CTS inserted 1,127 hold buffers (699 in the second
+attempt) and 57 more after global routing, and on the global-routing
+estimates the worst hold path was the one that had failed, from
+``g_stage[2].data_q`` into the Gear table macro of byte 6, now with 25.4 ps of
+slack at BC. The worst WC setup slack on the same estimates was 231.5 ps.
+Detailed routing took five passes (3,540, 607, 660, 14 and 0 violations),
+144 minutes and 8.3 GB. After extraction the same macro pin
+(``addr_in[3]`` of the byte 6 table) is still the worst hold endpoint at BC,
+with 21.3 ps, so the routed wires took 4.1 ps of the margin and the run
+passes at both corners.
+
+``sha_bank`` at one engine and two slots is 20,963 cells, about half of the
+40,522 at two engines. It needed no hold repair, and on the global-routing
+estimates it had 564.7 ps of WC setup slack and 42.3 ps of hold slack.
+Detailed routing took five passes (4,248, 364, 141, 1 and 0 violations), 129
+minutes and 7.8 GB, against 14.1 GB and no end at two engines. The run passes
+at both corners. Its worst setup path at WC ends in the engine's round
+constant pair register (``sha_hkw_pair_s2``), and its worst hold path at BC
+ends at a slot's last-block flag (36.5 ps).
 
 The ``index_match``, ``index_rd``, ``index_wr`` and ``index_post`` attempts
 laid out the index sub-modules alone, with the index's internal buses as
@@ -764,13 +810,15 @@ which has not been done.
 Not run
 -------
 
-The runs ``builder`` (32,384 cells), ``record`` (26,435 at 8 tags) and
-``staging`` (45,665, over the limit of a run) have not been made at the release
-sources, nor have ``index_match_harness``, ``index_rd_harness`` and
-``index_wr_harness``. On the shared machine a run of 25,000 cells took over two
-hours with the other runs beside it, and detailed routing needed 9.4 GB for
-``front`` and 14.1 GB for ``sha_bank``, so at most two runs fit at a time and
-we gave the time to the runs listed above. Their cell
+The runs ``record`` (26,699 cells at 8 tags), ``index_wr_harness`` (17,205),
+``staging`` (33,924 with the builder stand-in), ``index_rd_harness``
+(21,727), ``builder`` (32,384) and ``index_match_harness`` (30,954) have not
+been made at the release sources, and ``front`` has not been made again with
+the hold margin. At most two runs fit on the shared machine at a time, for
+memory, and both places were taken by ``loop_gear`` and ``sha_bank``, which
+took 163 and 162 minutes at a load of 11 to 17 from other builds. When they
+ended, the time we had left was far shorter than any of the runs above would
+take, the smallest of which has 17,205 cells. Their cell
 counts in the partition table come from the flow's synthesis step alone (the
 ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every
 reduced size elaborates and synthesizes, but nothing past synthesis has been

@@ -167,19 +167,29 @@ cells and flops per unit (`make synth-units`).
 of Layout and checks every run at the WC and BC corners. Slack is in
 picoseconds. A run at 4268c66 is listed where the RTL it contains is the same
 at e7f0f2d. Runs made from a later checkout name it in parentheses; its RTL is
-that of e7f0f2d.
+that of e7f0f2d. Minutes are the step times of the flow added up, on a
+machine shared with other builds.
 
-| Run | RTL at | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `loop_rabin` | 4268c66, unchanged since | 8,597 | 294.1 | 57.1 | 772.8 | 27.6 | 0 | 0 | pass |
-| `loop_gear` | 4268c66, unchanged since | 10,026 | 234.3 | 43.3 | 774.9 | -1.6 | 0 | 0 | fail, BC hold |
-| `index_free` | e7f0f2d | 7,378 | 701.1 | 89.4 | 968.7 | 14.5 | 0 | 0 | pass |
-| `index_probe` | e7f0f2d | 1,921 | 768.5 | 87.0 | 917.7 | 8.7 | 0 | 0 | pass |
-| `index_wb` | e7f0f2d | 1,472 | 774.9 | 80.8 | 978.6 | 8.2 | 0 | 0 | pass |
-| `regs` | e7f0f2d | 7,436 | 550.3 | 84.0 | 817.7 | 24.8 | 0 | 0 | pass |
-| `front` | e7f0f2d (930ab54) | 25,725 | 224.6 | 47.7 | 771.6 | -2.1 | 0 | 0 | fail, BC hold (third attempt) |
-| `sha_bank` | e7f0f2d (930ab54) | 40,522 | | | | | | | stopped in detailed routing at 14.1 GB |
-| `index_post_harness` | e7f0f2d (1587913) | 13,111 | 194.5 | 50.6 | 932.7 | 23.6 | 0 | 0 | pass |
+| Run | RTL at | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `loop_rabin` | 4268c66, unchanged since | 8,597 | 294.1 | 57.1 | 772.8 | 27.6 | 0 | 0 | 84 | pass |
+| `loop_gear` | e7f0f2d (ad64a21) | 10,026 | 230.0 | 58.9 | 779.4 | 21.3 | 0 | 0 | 163 | pass (third attempt, 25 ps hold margin) |
+| `loop_gear` | 4268c66, unchanged since | 10,026 | 234.3 | 43.3 | 774.9 | -1.6 | 0 | 0 | 99 | fail, BC hold (second attempt, no margin) |
+| `index_free` | e7f0f2d | 7,378 | 701.1 | 89.4 | 968.7 | 14.5 | 0 | 0 | 27 | pass |
+| `index_probe` | e7f0f2d | 1,921 | 768.5 | 87.0 | 917.7 | 8.7 | 0 | 0 | 9 | pass |
+| `index_wb` | e7f0f2d | 1,472 | 774.9 | 80.8 | 978.6 | 8.2 | 0 | 0 | 8 | pass |
+| `regs` | e7f0f2d | 7,436 | 550.3 | 84.0 | 817.7 | 24.8 | 0 | 0 | 29 | pass |
+| `front` | e7f0f2d (930ab54) | 25,725 | 224.6 | 47.7 | 771.6 | -2.1 | 0 | 0 | 141 | fail, BC hold (third attempt, no margin) |
+| `sha_bank`, 1 engine and 2 slots | e7f0f2d (ad64a21) | 20,963 | 593.6 | 89.7 | 968.3 | 36.5 | 0 | 0 | 162 | pass |
+| `sha_bank`, 2 engines and 4 slots | e7f0f2d (930ab54) | 40,522 | | | | | | | | stopped in detailed routing at 14.1 GB |
+| `index_post_harness` | e7f0f2d (1587913) | 13,111 | 194.5 | 50.6 | 932.7 | 23.6 | 0 | 0 | 65 | pass |
+| `record`, 8 tags | e7f0f2d | 26,699 | | | | | | | | not run, both run places taken (Layout, Not run) |
+| `index_wr_harness` | e7f0f2d | 17,205 | | | | | | | | not run, both run places taken (Layout, Not run) |
+| `front`, 25 ps hold margin | e7f0f2d | 25,725 | | | | | | | | not run, both run places taken (Layout, Not run) |
+| `staging`, 8 tags, 2 slots, builder stand-in | e7f0f2d | 33,924 | | | | | | | | not run, both run places taken (Layout, Not run) |
+| `index_rd_harness` | e7f0f2d | 21,727 | | | | | | | | not run, both run places taken (Layout, Not run) |
+| `builder` | e7f0f2d | 32,384 | | | | | | | | not run, both run places taken (Layout, Not run) |
+| `index_match_harness` | e7f0f2d | 30,954 | | | | | | | | not run, both run places taken (Layout, Not run) |
 
 `make netlist` checks the synthesized netlists of commit e7f0f2d. Started
 from X in Icarus with the platform's cell models, each build's whole netlist
@@ -211,16 +221,18 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
 - Reads in flight reach 16 only while write-back keeps up. If every lookup
   spills, a write-back entry holds each miss for two serial writes and reads
   fall to about 8 at 300 cycles of memory latency (Design review, row L2).
-- Layout is incomplete. At the release sources the runs `builder`, `record`,
-  `staging`, `index_match_harness`, `index_rd_harness` and `index_wr_harness`
-  have not been made (Layout, section Not run). `sha_bank` (two engines and
-  four slots) passed CTS and global routing with 358.4 ps of WC setup slack on
-  the routing estimates, and was stopped in detailed routing at 14.1 GB with
-  5,443 violations open, after one attempt. On the shared machine a run of
-  25,000 cells took over two hours and 9.4 GB, so at most two ran at a time.
-  The `staging` run is 45,665 cells even at 8 tags and 2 slots, above the
-  40,000-cell limit of a run, because the block builder does not shrink. The
-  `sd_index` and `sd_top` glue is laid out only within the whole block.
+- Layout is incomplete. At the release sources the runs `record`,
+  `index_wr_harness`, `staging`, `index_rd_harness`, `builder` and
+  `index_match_harness` have not been made, and `front` has not been made
+  with the hold margin (Layout, section Not run). At most two runs fit on the
+  shared machine at a time, and both places were taken by `loop_gear` and
+  `sha_bank`, which both pass. `sha_bank` is laid out at one engine and its
+  two slots (20,963 cells), the piece that the bank repeats, because at two
+  engines and four slots it did not finish detailed routing at 14.1 GB. The
+  `staging` run now holds the rings, dispatch and
+  the tag pool with a stand-in for the block builder (33,924 cells), and the
+  builder has a run of its own. The `sd_index` and `sd_top` glue is laid out
+  only within the whole block.
 - The block builder is 32,384 cells with only 2,687 flops and no per-slot
   block buffer. Each of its 16 slots looks up its stream's staged byte pointer
   and final sequence from all 16 streams every cycle, which takes 8,881 cells,
@@ -236,20 +248,25 @@ NETLIST_CELLS=liberty`). It runs at about 190 cycles per second.
   die, not held to the 20% port budget of the other runs, so the paths between
   the sub-modules are timed only in `make synth`. Of the four harness runs only `index_post_harness` has been
   laid out, and it passes.
-- Two layout runs miss hold at the BC corner by a few picoseconds at a RAM
-  macro pin, which asks for 50 ps of hold at every corner. `loop_gear` misses
-  by 1.6 ps after two attempts, on a path from a stage register into an
-  address pin of a Gear table macro whose clock arrives about 94 ps late.
-  `front` misses by 2.1 ps after three attempts, on a path from the issue
-  scheduler's data register into a write data pin of the context's history
-  macro. Setup has 234 ps and 225 ps of margin at WC. Hold repair met both
-  paths on the global-routing estimates, and a further attempt would give it
-  headroom with `HOLD_SLACK_MARGIN`.
+- `front` misses hold at the BC corner by 2.1 ps (third attempt), on a path
+  from the issue scheduler's data register into a write data pin of the
+  context's history macro, which asks for 50 ps of hold at every corner. Hold
+  repair met the path on the global-routing estimates, and the extracted wires
+  left it short. `loop_gear` missed by 1.6 ps in the same way at a Gear table
+  macro and passes with a hold repair margin of 25 ps (`HOLD_SLACK_MARGIN`),
+  with 21.3 ps of hold at BC. `front` now has the same margin but has not been
+  run with it.
 - The Gear netlist has had the reset check only. Its top-level test was
-  started, and its Verilator build was stopped after 47 minutes at 5.7 GB to
-  keep memory for two layout runs in detailed routing. For the same reason the
-  Gear build's cells per unit (`make synth-units`) are still those of 4268c66,
-  before the index read ID pool and the record locator RAM (Synthesis).
+  started once, and its Verilator build was stopped after 47 minutes at 5.7 GB
+  to keep memory for two layout runs in detailed routing. It has not been run
+  at the release sources since, because it needs the flat Gear netlist of
+  `make synth` first and then about an hour and 6 GB for the Verilator build,
+  which did not fit beside two layout runs. For the same reason the Gear
+  build's cells per unit (`make synth-units`) are still those of 4268c66,
+  before the index read ID pool and the record locator RAM (Synthesis). A
+  `make synth-units SD_BUILD=gear` at the release sources was stopped after 40
+  minutes on two cores, when one of its nine units had been mapped, to give
+  the processors to the layout runs.
 - The platform's flop models do not simulate correctly in Verilator 5.052,
   which runs their sequential UDP tables with blocking assignments, so
   `netlist_rabin_sd_loop_single_random` fails and is listed, while every
