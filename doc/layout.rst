@@ -787,9 +787,9 @@ passes at both corners.
 estimates it had 564.7 ps of WC setup slack and 42.3 ps of hold slack.
 Detailed routing took five passes (4,248, 364, 141, 1 and 0 violations), 129
 minutes and 7.8 GB, against 14.1 GB and no end at two engines. The run passes
-at both corners. Its worst setup path at WC ends in the engine's round
-constant pair register (``sha_hkw_pair_s2``), and its worst hold path at BC
-ends at a slot's last-block flag (36.5 ps).
+at both corners. Its worst setup path at WC ends in the engine's
+``sha_hkw_pair_s2`` register, and its worst hold path at BC ends at a slot's
+``sha_last_block`` flag (36.5 ps).
 
 The ``index_match``, ``index_rd``, ``index_wr`` and ``index_post`` attempts
 laid out the index sub-modules alone, with the index's internal buses as
