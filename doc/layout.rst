@@ -17,23 +17,25 @@ The front end is a small harness under ``syn/pnr`` that wires the reset
 synchronizer, ingress, issue scheduler and context table exactly as
 ``sd_top`` does, so the paths between them are timed as in the block.
 Four sub-modules of the index are laid out in harnesses as well (see Index
-harnesses below).
+harnesses below), and the ``staging`` run reads a stand-in in place of the
+block builder (see Staging without the builder).
 
 The sizes of the block (streams, engines, slots, tags, index entries) are
 localparams in the size include, not module parameters. A reduced run
 therefore gets its own copy of that include with the listed values changed,
 placed ahead of ``rtl/include``, and the RTL itself is read unchanged. For
-example the ``sha_bank`` run builds the bank with two engines and four slots
-instead of eight engines and sixteen slots. A reduced run is a layout of the
-same logic at fewer copies and is not a configuration of the product.
+example the ``sha_bank`` run builds the bank with one engine and its two
+interleaved slots instead of eight engines and sixteen slots. An engine with
+its two slots is the piece that the bank repeats, and at two engines and four
+slots (40,522 cells) the run needed 14.1 GB in detailed routing and did not
+finish. A reduced run is a layout of the same logic at fewer copies and is not
+a configuration of the product.
 
 The cell counts are those of the flow's own synthesis of each top module, read
 from its ``synth_stat`` report (``syn/pnr/run.sh -s``, the synthesis step of
-``make pnr``). The counts of the four index harness runs, ``index_free``,
-``index_probe``, ``index_wb``, ``regs`` and ``front`` are those of the release
-sources, and the others were taken before the index read ID pool and the
-record locator RAM. Full-size counts of units that exceed the run limit are
-given for reference.
+``make pnr``). Every count is that of the release sources except that of
+``loop_rabin``, which was taken at 4268c66 with the same loop RTL.
+Full-size counts of units that exceed the run limit are given for reference.
 
 .. list-table::
    :header-rows: 1
@@ -75,10 +77,9 @@ given for reference.
    * - ``sha_bank``
      - ``sd_sha_bank``
      - Rabin
-     - 2 engines and 4 slots of 8 and 16
-     - 40,522
-     - two ``sd_sha_engine`` (19,472 each alone) with two ``sd_sha_slot``
-       each
+     - 1 engine and 2 slots of 8 and 16
+     - 20,963
+     - one ``sd_sha_engine`` (19,472 alone) with its two ``sd_sha_slot``
    * - ``index_match_harness``
      - ``sd_pnr_index_match`` (harness)
      - Rabin
@@ -129,7 +130,7 @@ given for reference.
      - ``sd_record``
      - Rabin
      - 8 chunk tags of 64
-     - 26,435
+     - 26,699
      - ``sd_record_table``, digest table
    * - ``builder``
      - ``sd_block_builder``
@@ -141,9 +142,9 @@ given for reference.
      - ``sd_staging``
      - Rabin
      - 8 chunk tags of 64, 2 slots of 16
-     - 45,665
-     - ``sd_dispatch``, ``sd_tag_pool``, ``sd_block_builder``, sixteen ring
-       macros (``fakeram_256x128``) behind ``sd_ram_1p``
+     - 33,924
+     - ``sd_dispatch``, ``sd_tag_pool``, stand-in for ``sd_block_builder``,
+       sixteen ring macros (``fakeram_256x128``) behind ``sd_ram_1p``
 
 At full size and the release sources (``make synth-units``, Rabin build) the
 bank is 165,783 cells, the index 130,775, the record unit 48,093 and staging
@@ -152,16 +153,19 @@ sizes, because its entry numbers are tied to the 4-bit AXI ID (the posting
 queue needs more than 16 entries in all, and a build with 2 probe and 2
 write-back entries does not elaborate). It is therefore laid out by its
 sub-modules, four of them inside harnesses. The block builder alone is 32,384
-cells and does not shrink with the tags, so ``staging`` stays above the limit
-even at 8 tags and 2 slots. We keep it, because it is the only run that contains
-``sd_staging`` and ``sd_dispatch``, and lay out the builder once more at full
-size.
+cells (see Block builder size), and with it ``staging`` was 45,665 cells even
+at 8 tags and 2 slots. The ``staging`` run therefore holds the rings, the
+space accounting, dispatch and the tag pool with a stand-in in place of the
+builder, and the builder is laid out in a run of its own at full size.
 
 Together the runs contain every module under ``rtl/``. Two pieces of glue are
 laid out only inside the full block. One is ``sd_top`` itself, which is wiring,
 the idle AND and the reset synchronizer, and the synchronizer is laid out in
-``front``. The other is the top of ``sd_index`` (about 1,000 cells), which wires the entries to the compare, read, write and posting
-logic.
+``front``. The other is the top of ``sd_index`` (about 1,000 cells), which
+wires the entries to the compare, read, write and posting logic. The ports
+between dispatch and the builder are timed on both sides, but each side
+against a flop or a port budget, not against the other (see Staging without
+the builder).
 
 The Gear build differs from the Rabin build only in the loop, the context's
 history and the register file's Gear table port. The loop is therefore laid
@@ -267,6 +271,106 @@ between them. Those paths are timed only before placement, in the
 whole-design synthesis (``make synth``). The ports that a harness keeps are
 constrained like those of every other run.
 
+Staging without the builder
+---------------------------
+
+The ``staging`` run reads ``syn/pnr/stand_in/sd_block_builder.v`` in place of
+the builder's RTL file. The stand-in has the builder's module name and ports,
+so ``sd_staging``, ``sd_dispatch`` and ``sd_tag_pool`` are read unchanged. Its
+502 input bits are captured by ``sd_pnr_fold`` and folded into eight bits,
+and these eight bits feed an ``sd_pnr_load`` chain that drives its 681 output
+bits. Every output of dispatch into the builder thus ends at a flop and stays
+observable, and every input of dispatch from the builder starts at a flop and
+cannot be tied to a constant, so synthesis keeps the logic on both sides. The
+stand-in adds at most 1,700 cells (the capture, fold and load flops and the
+XOR gates), and the run is 33,924 cells instead of 45,665.
+
+``run.sh`` makes the swap for one run only. A run that names a module in its
+stand-in column gets the RTL file of that module removed from its file list
+and the file of the same name under ``syn/pnr/stand_in`` added. The stand-in
+is not under ``syn/pnr`` itself, so no other run and no lint of the product
+reads a second ``sd_block_builder``. ``make lint`` lints it with Verilator and
+slang in the file list of the ``staging`` run (``run.sh -l`` writes the list
+without running the flow), at the full sizes.
+
+As with the index harnesses, the paths between dispatch and the builder are
+timed in two halves. In ``staging`` they run from dispatch to a capture flop
+or from a load flop to dispatch, with a whole clock period, and in ``builder``
+they are ports with the 20% budget of every run. The whole path is timed only
+before placement, in ``make synth``.
+
+Block builder size
+------------------
+
+The block builder is 32,384 cells in the flow's synthesis at the release
+sources, of which only 2,687 are flops. It holds no per-slot block buffer (the
+64-byte buffer of each hash slot sits in the SHA-256 bank). Its flops are the
+five gathered ring words (640) and the block register (512), the slot table
+of 16 entries and the per-stream sequences. The cell types of the
+``synth_stat`` report give 3,461 two-input buffers (``BUFx2``) and about
+26,000 gates.
+
+To find where the gates go, we synthesized copies of the builder with one
+construct replaced at a time, in a scratch folder outside the repository, with
+the flow's synthesis as in ``run.sh -s``. The RTL itself is unchanged. The
+cells that each construct costs are the difference to the release count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 12 12
+
+   * - Construct
+     - Replaced by
+     - Cells
+     - Cost
+   * - release sources, 16 slots
+     -
+     - 32,384
+     -
+   * - byte pointer of each slot's stream, ``wr_byte[slot_stream_q[q]]``
+       (16 slots, 13 bits from 16 streams) in the eligibility test
+     - ``wr_byte[q]``
+     - 26,510
+     - 5,874
+   * - final sequence of each slot's stream,
+       ``fin_seq_q[slot_stream_q[q]]`` (16 slots, 7 bits from 16 streams)
+     - ``fin_seq_q[q]``
+     - 29,377
+     - 3,007
+   * - rotate into place, one 640-bit shift per byte lane by
+       ``{form_off_q, 3'b000} + 8 * lane`` (64 lanes)
+     - ``gather_flat[8*lane+:8]``
+     - 26,525
+     - 5,859
+   * - the same rotate written as a 16-way byte choice per lane
+     - ``gather_flat[8*lane+:128] >> {form_off_q, 3'b000}``
+     - 32,778
+     - (+394)
+   * - all three constructs replaced
+     -
+     - 16,969
+     - 15,415
+   * - release sources at 2 slots (``SD_NUM_SLOTS = 2``)
+     -
+     - 13,643
+     - 1,339 per slot
+
+Two per-slot look-ups of per-stream state account for 8,881 cells, more than
+a quarter of the builder. Every cycle each of the 16 slots selects its
+stream's staged byte pointer and final sequence from all 16 streams, which
+is a 16 by 16 crossbar of 20 bits. The rotate costs 5,859 cells, because
+each of the 64 byte lanes has its own 16-way choice of byte (about 7,700
+two-input multiplexers in all) and none is shared, and the flow maps the
+other form to the same size. A shift of the whole block in four shared
+stages would need about 2,000 multiplexers. With the look-ups and the slot
+table, the builder grows by 1,339 cells per slot. It does not shrink with the
+tags, and at two slots it is still 13,643 cells.
+
+These figures point at the RTL, not at the flow. A change there would reduce
+the builder by up to half, but the RTL of release 1.0 is frozen, so it is
+listed under the known issues of the README and the builder is laid out as it
+is.
+
 Constraints
 -----------
 
@@ -309,7 +413,14 @@ command line, so every run uses the same settings:
   2 um (the pin-bound index sub-modules are laid out in harnesses, so they
   need no larger die);
 - last-gasp timing repair skipped to save run time, because a unit that
-  misses is fixed in the RTL.
+  misses is fixed in the RTL;
+- a hold repair margin of 25 ps (``HOLD_SLACK_MARGIN``) in ``loop_gear`` and
+  ``front``, whose earlier attempts missed hold at a RAM macro pin by a few
+  picoseconds (see Results). The flow uses the margin in the hold repair after
+  CTS and after global routing, so that repair overfixes hold by 25 ps on the
+  estimated wires and keeps the headroom after detailed routing. The margin
+  is set in the hold column of a run's line in ``run.sh``, and ``config.mk``
+  passes it to the flow.
 
 After the final report the flow sources ``syn/pnr/signoff.tcl``. It writes the
 worst setup and hold slack of each corner, recovery and removal included,
@@ -332,7 +443,8 @@ were made on a clone of it. Commits 930ab54 and 1587913 have the same RTL and
 differ from e7f0f2d in documents, verification scripts and ``syn/pnr``. The loop runs are from commit 4268c66, whose loop
 (``sd_loop``, its stages and byte steps, ``sd_ram_1p``) is the same at
 e7f0f2d, and the checkouts 812794a and 32696ff differ from 4268c66 only under
-``syn/pnr``. The runs at 57ce9ea and 7323da8 contain an earlier index and
+``syn/pnr``. Commit ad64a21 has the RTL of e7f0f2d and adds the hold margin,
+the stand-in column and the one-engine size of ``sha_bank`` to ``syn/pnr``. The runs at 57ce9ea and 7323da8 contain an earlier index and
 record unit, and they show only where those runs stop. The figures are those
 printed by ``syn/pnr/check.py`` (``make pnr`` runs it on every run). Slack is
 in picoseconds and includes recovery and removal. The run time is the sum of
@@ -431,7 +543,18 @@ builds at a load of 5 to 25, so it is an upper bound.
      - 0
      - 141
      - fail, BC hold (see below)
-   * - ``sha_bank``
+   * - ``loop_gear``, third attempt, 25 ps hold margin
+     - ad64a21
+     - 10,026
+     - 230.0
+     - 58.9
+     - 779.4
+     - 21.3
+     - 0
+     - 0
+     - 163
+     - pass
+   * - ``sha_bank``, first attempt, 2 engines and 4 slots
      - 930ab54
      - 40,522
      - -
@@ -442,6 +565,17 @@ builds at a load of 5 to 25, so it is an upper bound.
      - -
      -
      - stopped in detailed routing at 14.1 GB, 5,443 violations open (see below)
+   * - ``sha_bank``, second attempt, 1 engine and 2 slots
+     - ad64a21
+     - 20,963
+     - 593.6
+     - 89.7
+     - 968.3
+     - 36.5
+     - 0
+     - 0
+     - 162
+     - pass
    * - ``index_post_harness``
      - 1587913
      - 13,111
@@ -598,8 +732,9 @@ the clock reached that macro about 94 ps after the launching register, and the
 macro asks for 50 ps of hold. Hold repair fixed the path against the
 global-routing estimates, and the extracted wires after detailed routing left
 it 1.6 ps short. This is a matter of the clock tree and of hold repair, not of
-the RTL. A third attempt would raise ``HOLD_SLACK_MARGIN``, so that hold
-repair keeps headroom at the macro pins. Setup has 234 ps of margin at WC.
+the RTL. The third attempt therefore raises ``HOLD_SLACK_MARGIN``, so that
+hold repair keeps headroom at the macro pins. Setup has 234 ps of margin at
+WC.
 
 The first ``front`` attempt reached 70% of detailed routing, with 2,424
 violations still open, when the machine ran out of memory and the kernel
@@ -631,8 +766,30 @@ entered detailed routing. There it peaked at 14.1 GB, more than any other run,
 and after its first pass and 60% of the second it still had 5,443 violations
 open. We stopped it there, because its remaining passes would not have ended
 in the time we had, and at 14.1 GB it could not run beside a second layout and
-CI. It is a miss after one attempt at these sizes. A second attempt would run
-alone on the machine, or at one engine and two slots.
+CI. It is a miss after one attempt at these sizes.
+
+The third ``loop_gear`` attempt and the second ``sha_bank`` attempt, at one
+engine and two slots, ran side by side at three threads each, on a machine
+loaded to 11 to 17 by other builds. ``loop_gear`` ran with a hold margin of
+25 ps. Hold repair after CTS inserted 1,127 hold buffers (699 in the second
+attempt) and 57 more after global routing, and on the global-routing
+estimates the worst hold path was the one that had failed, from
+``g_stage[2].data_q`` into the Gear table macro of byte 6, now with 25.4 ps of
+slack at BC. The worst WC setup slack on the same estimates was 231.5 ps.
+Detailed routing took five passes (3,540, 607, 660, 14 and 0 violations),
+144 minutes and 8.3 GB. After extraction the same macro pin
+(``addr_in[3]`` of the byte 6 table) is still the worst hold endpoint at BC,
+with 21.3 ps, so the routed wires took 4.1 ps of the margin and the run
+passes at both corners.
+
+``sha_bank`` at one engine and two slots is 20,963 cells, about half of the
+40,522 at two engines. It needed no hold repair, and on the global-routing
+estimates it had 564.7 ps of WC setup slack and 42.3 ps of hold slack.
+Detailed routing took five passes (4,248, 364, 141, 1 and 0 violations), 129
+minutes and 7.8 GB, against 14.1 GB and no end at two engines. The run passes
+at both corners. Its worst setup path at WC ends in the engine's
+``sha_hkw_pair_s2`` register, and its worst hold path at BC ends at a slot's
+``sha_last_block`` flag (36.5 ps).
 
 The ``index_match``, ``index_rd``, ``index_wr`` and ``index_post`` attempts
 laid out the index sub-modules alone, with the index's internal buses as
@@ -653,13 +810,15 @@ which has not been done.
 Not run
 -------
 
-The runs ``builder`` (32,384 cells), ``record`` (26,435 at 8 tags) and
-``staging`` (45,665, over the limit of a run) have not been made at the release
-sources, nor have ``index_match_harness``, ``index_rd_harness`` and
-``index_wr_harness``. On the shared machine a run of 25,000 cells took over two
-hours with the other runs beside it, and detailed routing needed 9.4 GB for
-``front`` and 14.1 GB for ``sha_bank``, so at most two runs fit at a time and
-we gave the time to the runs listed above. Their cell
+The runs ``record`` (26,699 cells at 8 tags), ``index_wr_harness`` (17,205),
+``staging`` (33,924 with the builder stand-in), ``index_rd_harness``
+(21,727), ``builder`` (32,384) and ``index_match_harness`` (30,954) have not
+been made at the release sources, and ``front`` has not been made again with
+the hold margin. At most two runs fit on the shared machine at a time, for
+memory, and both places were taken by ``loop_gear`` and ``sha_bank``, which
+took 163 and 162 minutes at a load of 11 to 17 from other builds. When they
+ended, the time we had left was far shorter than any of the runs above would
+take, the smallest of which has 17,205 cells. Their cell
 counts in the partition table come from the flow's synthesis step alone (the
 ``-s`` option of ``syn/pnr/run.sh`` stops there), so every top module and every
 reduced size elaborates and synthesizes, but nothing past synthesis has been
