@@ -407,11 +407,12 @@ apart). Its RAMs map to 32 macros: eight ``fakeram7_256x256`` for the 64 KiB
 base buffer, eight ``fakeregfile_128x64`` for the 8 KiB target window and
 sixteen ``fakeram7_256x34`` for the anchor table.
 
-At commit b0420d4 the whole engine meets 575 MHz at the slow corner before
-placement with 183.7 ps of worst slack and no negative slack (``make
-synth-delta``). The units, kept apart (``make synth-units-delta``), are listed
-below. Keeping them apart stops some optimization across their ports, so the
-sum is a little above the flat count.
+At commit 12fad7e, whose RTL is the current one, the whole engine meets 575
+MHz at the slow corner before placement with 183.8 ps of worst slack and no
+negative slack (``make synth-delta``). The units, kept apart (``make
+synth-units-delta``), were counted at commit b0420d4 and are listed below.
+Keeping them apart stops some optimization across their ports, so the sum is a
+little above the flat count.
 
 .. list-table::
    :header-rows: 1
@@ -464,14 +465,19 @@ sum is a little above the flat count.
      - 102,959
      - 12,881
      - 32
-   * - whole engine (``make synth-delta``)
+   * - whole engine at b0420d4 (``make synth-delta``)
      - 100,219
      - 12,738
+     - 32
+   * - whole engine at 12fad7e (``make synth-delta``)
+     - 99,828
+     - 12,736
      - 32
 
 No unit is above the 40,000 cells of a layout run. The engine as a whole is
 well above the 60,000 cells that its plan expected. Most of the difference is
 in two places. The anchor unit holds eight copies of the 256-word hash table
 as logic, one per byte lane, and the sketch holds twelve 32-bit constant
-multipliers. The register file was changed after b0420d4 (its setup decode is
-reset again), and the figures above were not taken again after that change.
+multipliers. Between b0420d4 and 12fad7e only the register file changed (its
+setup decode is reset again), and the units were not counted again after that
+change.

@@ -260,8 +260,8 @@ ready.
 | one substituted byte in a random 8 KiB target, instructions | exactly 3 | 3 in 16 of 16 jobs | `make delta_substitution` |
 | random 8 KiB pairs with 1% edits that share a super-feature, C model alone | most | 60 of 100 | `make delta_model_selftest` |
 | top-level tests, match unit bench and model self-test | all pass | 71 verdicts, all PASS | the `delta_*` and `unit-delta-match` targets of `make test` |
-| worst slack, slow corner, 575 MHz, before placement | at least 0 | +183.7 ps (commit b0420d4) | `make synth-delta` |
-| cells, whole engine | near 60,000 (plan) | 100,219, with 12,738 flops and 32 RAM macros (commit b0420d4) | `make synth-delta` |
+| worst slack, slow corner, 575 MHz, before placement | at least 0 | +183.8 ps (commit 12fad7e) | `make synth-delta` |
+| cells, whole engine | near 60,000 (plan) | 99,828, with 12,736 flops and 32 RAM macros (commit 12fad7e) | `make synth-delta` |
 | largest unit | at most 40,000 cells | anchor unit, 23,387 (commit b0420d4) | `make synth-units-delta` |
 
 
@@ -369,7 +369,7 @@ ready.
   `final_lengths` and `second_pass` on seeds 2 to 6 only. The 18 tests added to
   the sweep later ran on seeds 1 to 3 or more when they were written, and not
   under `make sweep`.
-- Delta engine: the whole engine synthesizes to 100,219 cells, well above the
+- Delta engine: the whole engine synthesizes to 99,828 cells, well above the
   60,000 cells that its plan expected (Synthesis, section Delta engine). The
   anchor unit's eight copies of the hash table in logic and the sketch's twelve
   constant multipliers take most of it. No unit is above the 40,000 cells of a
