@@ -576,7 +576,8 @@ second draw (``--seed delta-2026-12-b --count 1``). ``make delta-mutants``
 runs the table, with the same runner, verdicts and waiver rules as above and
 the waivers in ``dv/mutants/delta_waivers.tsv``.
 
-Results so far, at the RTL of commit 9078d70:
+Results so far, at the RTL of commit 9078d70 (the same for d01, d03, d06 and d14,
+which were run at f310a85):
 
 .. list-table::
    :header-rows: 1
@@ -615,6 +616,22 @@ Results so far, at the RTL of commit 9078d70:
        left operand of the shift is widened to the 8 bits of its context before
        the shift, so the narrower constant gives the same value. The same
        script reports d20 as not proven
+   * - d01
+     - emit
+     - killed
+     - ``delta_identical`` finds no COPY where one is expected
+   * - d03
+     - ingress
+     - killed
+     - ``delta_identical`` stops on its no-progress watchdog
+   * - d06
+     - anchor table
+     - killed
+     - checker property ``a_clear_length`` of the table
+   * - d14
+     - result
+     - killed
+     - checker property ``a_last_on_eighth`` of the result unit
    * - d11
      - anchor
      - waived
@@ -631,11 +648,10 @@ Results so far, at the RTL of commit 9078d70:
        positive one, so any positive part gives the same products modulo 2^32.
        An equivalence proof of the unit was started and had not finished
    * - others
-     - ingress, anchor, table, store, emit, result, registers
+     - ingress, anchor, sketch, table, store, emit, registers
      - not run
      - their baseline (``delta-suite`` on the unmutated copy) passes, but on
-       the shared machine each mutant took about a quarter of an hour to build
-       and run, and none of them had finished
+       the shared machine each mutant took 7 to 15 minutes to build and run
 
-CI runs the match unit's share (d02, d05, d13, d20). The other rows join CI
-once they have been run.
+CI runs every killed row (d01, d02, d03, d05, d06, d13, d14, d20). The other
+rows join CI once they have been run.

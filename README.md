@@ -380,8 +380,9 @@ ready.
 - Delta engine: code coverage, formal proofs and the seed sweep have not been
   run on it, and `make coverage` measures sd_top alone.
 - Delta engine: of its 30 planted faults (Mutation testing, section Delta
-  engine) only the shares named there have been run. The others have not been
-  run yet and are not in CI.
+  engine) eight have been run and are killed, and they run in CI. d21 is
+  proved equivalent and d11 is waived. The other 20 have not been run yet and
+  are not in CI.
 - Delta engine: with 1% single-byte edits, 60 of 100 random 8 KiB pairs share
   a super-feature with their base in the model's self-test. That is most of
   them, as the plan asks, but a sketch of fewer features per super-feature
