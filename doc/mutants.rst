@@ -646,7 +646,9 @@ which were run at f310a85):
      - expected to survive. The sketch forms each constant M as a positive
        part minus a negative part, and the negative part is derived from the
        positive one, so any positive part gives the same products modulo 2^32.
-       An equivalence proof of the unit was started and had not finished
+       ``prove.py`` reports it as not proven, because Yosys cannot match the
+       two sets of shift-and-add products cell by cell, so it needs a test
+       that can see the difference or a stronger proof
    * - others
      - ingress, anchor, sketch, table, store, emit, registers
      - not run
