@@ -3,28 +3,38 @@
 set clk_period 1739
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# The ports are timed against a virtual copy of the clock. A neighbouring
-# unit's flops hang on the same clock tree, so the virtual clock carries a
-# source latency equal to a typical insertion delay of a unit's tree (sd_loop
-# measured 173 to 208 ps at the slow corner). Without it every port path is
-# short by the whole insertion delay after CTS, and hold repair fills the
-# inputs with delay buffers. A virtual clock's latency must be a source latency
-# because the flow drops network latency once clocks are propagated.
-set io_latency 200
-create_clock -name io_clock -period $clk_period
-set_clock_latency -source $io_latency [get_clocks io_clock]
+# A neighbouring unit's flops hang on the same clock tree as this unit's own,
+# so every port is timed against the clock as it arrives at one of the unit's
+# flops (the reference pin). Before CTS that arrival is the ideal edge. After
+# CTS it is the unit's own insertion delay at each corner, so the port budgets
+# hold at WC and BC alike. Any flop will do, because a unit's tree keeps its
+# sinks within the skew of each other.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq {}} {
+  error "constraint.sdc: no flop clock pin to time the ports against"
+}
 
-# Each port gets a fifth of the period for the logic of the neighbouring unit.
-# The minimum delay stands for the shortest launch from a neighbour's flop, so
-# hold is checked at the ports at both corners.
+# Setup: each port gets a fifth of the period for the logic of the
+# neighbouring unit.
+# Hold: the two sides of a unit boundary must not both claim delay that the
+# path has once. An output is only required to change after the clock edge
+# and an input may change at the edge, so both minimum delays are 0. The
+# receiving unit then repairs its own hold time, and the sender's clock-to-Q
+# delay is left as margin for skew between the units' trees.
 set port_max [expr {0.20 * $clk_period}]
-set port_min [expr {0.05 * $clk_period}]
+set port_min 0
 
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $port_max -clock io_clock $inputs
-set_input_delay -min $port_min -clock io_clock $inputs
-set_output_delay -max $port_max -clock io_clock [all_outputs]
-set_output_delay -min $port_min -clock io_clock [all_outputs]
+set_input_delay -max $port_max -clock core_clock -reference_pin $reference_pin $inputs
+set_input_delay -min $port_min -clock core_clock -reference_pin $reference_pin $inputs
+set_output_delay -max $port_max -clock core_clock -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $port_min -clock core_clock -reference_pin $reference_pin [all_outputs]
 
 # Inside a unit rst_n is driven by the top's reset synchronizer flop, so it
 # keeps its input delays above and recovery and removal are checked like setup
