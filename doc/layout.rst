@@ -383,22 +383,34 @@ it passes at both corners with 95.7 ps of WC setup slack.
 Constraints
 -----------
 
-One SDC serves every run. ``clk`` carries the 1739 ps clock. Every other port
-is timed against a virtual copy of the clock, because the flops on the far
-side of a unit port sit on the same clock tree as the unit's own flops. The
-virtual clock has a source latency of 200 ps, close to the insertion delay
-that CTS builds in a unit (173 to 208 ps at WC in the ``loop_rabin`` run at
-4268c66). Without it, a
-port path loses the whole insertion delay after CTS, and hold repair fills the
-inputs with delay buffers. In the first Gear loop run that repair ran out of
-buffers and stopped. The latency is a source latency because the flow drops
-the network latency of a virtual clock once clocks are propagated.
+One SDC serves every run. ``clk`` carries the 1739 ps clock, and every other
+port is timed against the same clock as it arrives at one flop of the unit
+(``-reference_pin`` on that flop's clock pin). The flops on the far side of a
+unit port sit on the same clock tree as the unit's own flops, so the port's
+clock latency is the unit's own insertion delay, at each corner. Before CTS
+the clocks are ideal and the reference arrival is the ideal edge. The SDC
+takes the first flop that ``all_registers`` lists. A unit's tree keeps its
+sinks within the skew of each other, so the choice moves the port budgets by
+at most that skew.
 
 Every input and output has a maximum delay of 20% of the period (348 ps),
-which leaves the logic of the neighbouring unit its share, and a minimum delay
-of 5% of the period (87 ps), which stands for the shortest launch from a
-neighbour's flop and makes the port paths count in the hold check at both
-corners.
+which leaves the logic of the neighbouring unit its share. The minimum delays
+are 0 on inputs and on outputs. A path from a flop of unit A to a flop of
+unit B is cut at the boundary into two halves, and each half is held by one
+run. A's run requires the output to change no earlier than the clock edge at
+A's reference flop, and B's run holds its input paths against an input that
+changes at that same edge. Between them the two runs therefore claim no delay
+that the path does not have, at WC and BC alike, and the receiving unit
+repairs its own hold time (about 20 ps for a flop at WC, 50 ps for a RAM macro
+pin). The sender's clock-to-Q delay is left as margin for the skew between
+the trees of A and B in the assembled block, which no unit run can see.
+
+The setup budget is a convention, not a proof. Each side assumes that the
+other uses at most 20% of the period, so a boundary path is covered only
+where one of its two halves fits in 348 ps, for example where A's output comes
+straight from a flop. A path with deep logic on both sides of a boundary
+would pass both runs and fail in the block. The runs do not check for such
+paths.
 
 Inside a unit, ``rst_n`` comes from the flop of the top-level reset
 synchronizer. It is an ordinary synchronous input with the same delays, so
@@ -407,6 +419,15 @@ with setup and hold. The one timing exception is a false path from
 ``rst_async_n``, the synchronizer's own input in the ``front`` harness. That
 input is asynchronous to ``clk`` by definition, and the two synchronizer flops
 resynchronize its release.
+
+Earlier runs used a virtual clock with a fixed source latency of 200 ps (the
+WC insertion delay of a unit's tree) and minimum delays of 87 ps on inputs and
+outputs. A positive minimum output delay relaxes the sender's hold check, and
+the receiver assumed the same 87 ps again, so a boundary path could pass both
+runs with up to 174 ps less delay than hold needs, and at BC the 200 ps
+latency gave the inputs credit that the faster tree does not give. Those runs
+are kept in Results as records of what was run. They do not sign off hold at
+the unit boundaries.
 
 Flow settings
 -------------
