@@ -844,9 +844,13 @@ high from the first edge after the synchronized release, and any read or write
 can take its response.
 
 The write port registers one AW at a time, round-robin among write-back entries
-in ISSUE, with AWID equal to the entry. An accepted AW queues its entry for the
-W channel, which builds the beats from the digest, locator and step of that
-entry. No W beat is presented before its AW.
+in ISSUE, with AWID equal to the entry. The entry is queued for the W channel in
+the same cycle as it is loaded into the AW register, and the W channel builds
+the beats from the digest, locator and step of that entry. The first W beat
+follows AWVALID by two cycles at the earliest and does not wait for AWREADY,
+because a memory may hold AWREADY until it sees W. No W beat is presented before
+its AW. The queue has one slot per write-back entry and an entry has at most one
+write outstanding, so the queue cannot overflow.
 
 .. list-table:: Writes
    :header-rows: 1

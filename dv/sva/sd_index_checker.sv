@@ -239,25 +239,30 @@ module sd_index_checker #(
 
   // writes: IDs of write-back entries, W only behind its AW, one write per ID
   logic [    4:0] aw_ahead;
+  logic           aw_waiting;
+  logic           aw_new;
   logic           w_in_burst;
   logic [    3:0] w_beats;
   logic [WBS-1:0] write_open;
   logic [    7:0] aw_lengths [$];
 
+  // An AW counts from the first cycle it is presented, because W may start
+  // in that cycle without waiting for AWREADY.
+  assign aw_new = m_axi_awvalid && !aw_waiting;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_ahead   <= '0;
+      aw_waiting <= 1'b0;
       w_in_burst <= 1'b0;
       w_beats    <= '0;
       write_open <= '0;
       aw_lengths.delete();
     end else begin
-      aw_ahead <= aw_ahead + 5'(m_axi_awvalid && m_axi_awready) -
-                  5'(m_axi_wvalid && m_axi_wready && !w_in_burst);
-      if (m_axi_awvalid && m_axi_awready) begin
-        aw_lengths.push_back(m_axi_awlen);
-        write_open[m_axi_awid] <= 1'b1;
-      end
+      aw_ahead <= aw_ahead + 5'(aw_new) - 5'(m_axi_wvalid && m_axi_wready && !w_in_burst);
+      aw_waiting <= m_axi_awvalid && !m_axi_awready;
+      if (aw_new) aw_lengths.push_back(m_axi_awlen);
+      if (m_axi_awvalid && m_axi_awready) write_open[m_axi_awid] <= 1'b1;
       if (m_axi_wvalid && m_axi_wready) begin
         w_in_burst <= !m_axi_wlast;
         w_beats    <= m_axi_wlast ? 4'd0 : w_beats + 4'd1;
@@ -268,7 +273,7 @@ module sd_index_checker #(
   end
 
   logic [7:0] w_length;
-  assign w_length = aw_lengths.size() != 0 ? aw_lengths[0] : 8'hFF;
+  assign w_length = aw_lengths.size() != 0 ? aw_lengths[0] : aw_new ? m_axi_awlen : 8'hFF;
 
   a_write_id :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> int'(m_axi_awid) < WBS);
@@ -281,7 +286,7 @@ module sd_index_checker #(
                                                     (m_axi_awlen == 8'd0 && m_axi_awaddr[6:0] == 7'd112));
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                 m_axi_wvalid && !w_in_burst |-> aw_ahead != 5'd0);
+                                 m_axi_wvalid && !w_in_burst |-> aw_ahead != 5'd0 || aw_new);
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n)
                              m_axi_wvalid |-> m_axi_wlast == ({4'd0, w_beats} == w_length));

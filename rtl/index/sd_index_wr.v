@@ -1,10 +1,10 @@
 // Bucket write port: AW issue among write-back entries, W beats, B responses
 //
 // Write-back entries with a write to make are served round-robin into one AW
-// register. An accepted AW queues its entry for the W channel, which builds
-// the beats from that entry's digest, locator and step, so no W beat is ever
-// presented before its AW. Write responses are registered and passed to the
-// entry named by BID.
+// register. Loading the AW register also queues its entry for the W channel,
+// which builds the beats from that entry's digest, locator and step. W thus
+// starts while its AW is presented, never before it and never waiting for
+// AWREADY. Write responses are registered and passed to the entry named by BID.
 module sd_index_wr #(
     parameter integer WBS = 16
 ) (
@@ -69,7 +69,6 @@ module sd_index_wr #(
   reg     [    ID_W-1:0] aw_wb_q;
   reg                    aw_single_q;
   wire                   aw_load;
-  wire                   aw_done;
   wire    [     WBS-1:0] grant;
   reg     [    ID_W-1:0] grant_wb;
   reg     [         1:0] grant_step;
@@ -77,7 +76,6 @@ module sd_index_wr #(
   reg     [BUCKET_W-1:0] grant_new_bucket;
 
   assign aw_load = (!aw_valid_q || m_axi_awready) && |wr_request;
-  assign aw_done = aw_valid_q && m_axi_awready;
 
   sd_index_rr #(
       .WIDTH(WBS)
@@ -147,19 +145,19 @@ module sd_index_wr #(
       queue_read_q  <= {QUEUE_W{1'b0}};
       queue_count_q <= {(QUEUE_W + 1) {1'b0}};
     end else begin
-      if (aw_done) begin
+      if (aw_load) begin
         queue_write_q <= queue_write_q + 1'b1;
       end
       if (queue_pop) begin
         queue_read_q <= queue_read_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + {{QUEUE_W{1'b0}}, aw_done} - {{QUEUE_W{1'b0}}, queue_pop};
+      queue_count_q <= queue_count_q + {{QUEUE_W{1'b0}}, aw_load} - {{QUEUE_W{1'b0}}, queue_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (aw_done) begin
-      queue_q[queue_write_q] <= aw_wb_q;
+    if (aw_load) begin
+      queue_q[queue_write_q] <= grant_wb;
     end
   end
 

@@ -182,6 +182,7 @@ module tb_sd_index;
   bit              read_gate;
   bit              response_gate;
   bit              digest_hold;
+  bit              write_join;
 
   function automatic void fail(input string reason);
     $display("SD_TEST_RESULT: FAIL %s %s", test_name, reason);
@@ -422,6 +423,14 @@ module tb_sd_index;
     bit                      apply;
   endclass
 
+  // W beats taken before their AW, which AXI4 lets a slave do
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  strobe;
+    logic         last;
+  } WriteBeat;
+
+  WriteBeat early_beats[$];
   ReadBurst reads[$];
   ReadBurst read_ready[$];
   WriteBurst write_ready[$];
@@ -557,6 +566,17 @@ module tb_sd_index;
     writes_done.push_back(w);
   endfunction
 
+  // Add one W beat to its burst and finish the burst at its last beat.
+  function automatic bit take_beat(input WriteBurst w, input logic [127:0] data,
+                                   input logic [15:0] strobe, input logic last);
+    w.data[w.got]   = data;
+    w.strobe[w.got] = strobe;
+    w.got++;
+    if (last != (w.got == w.beats)) fail("WLAST misplaced");
+    if (w.got == w.beats) finish_write(w);
+    return w.got == w.beats;
+  endfunction
+
   // a write becomes visible when its response is sent
   function automatic void apply_write(input WriteBurst w);
     if (w.beats == 8 && !(w.strobe[0] == 16'hFFFF && w.strobe[2] == 16'hFFFF)) begin
@@ -603,6 +623,17 @@ module tb_sd_index;
   logic         directed_valid;
   logic [255:0] directed_digest;
 
+  // write ready
+  logic awready_offer;
+  logic wready_offer;
+  logic w_burst_taken;
+
+  // In write_join mode the memory takes an AW only while W is presented too,
+  // and W only for a burst whose AW it has taken. AXI4 allows such a slave, and
+  // a master that holds W back until AWREADY hangs on it.
+  assign m_axi_awready = awready_offer && (!write_join || m_axi_awvalid && m_axi_wvalid);
+  assign m_axi_wready  = wready_offer && (!write_join || w_burst_taken);
+
   function automatic void send_digest(input logic [255:0] d);
     int tag;
     tag = free_tags.pop_front();
@@ -618,8 +649,9 @@ module tb_sd_index;
       m_axi_rvalid  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
       m_axi_arready <= 1'b0;
-      m_axi_awready <= 1'b0;
-      m_axi_wready  <= 1'b0;
+      awready_offer <= 1'b0;
+      wready_offer  <= 1'b0;
+      w_burst_taken <= 1'b0;
       reg_free_push <= 1'b0;
     end else begin
       cycle <= cycle + 1;
@@ -660,19 +692,18 @@ module tb_sd_index;
         w.addr = longint'(m_axi_awaddr);
         w.beats = int'(m_axi_awlen) + 1;
         w.got = 0;
-        writes_open.push_back(w);
+        while (early_beats.size() != 0 && w.got < w.beats) begin
+          WriteBeat b;
+          b = early_beats.pop_front();
+          void'(take_beat(w, b.data, b.strobe, b.last));
+        end
+        if (w.got < w.beats) writes_open.push_back(w);
       end
       if (m_axi_wvalid && m_axi_wready) begin
-        WriteBurst w;
-        if (writes_open.size() == 0) fail("W beat without AW");
-        w = writes_open[0];
-        w.data[w.got] = m_axi_wdata;
-        w.strobe[w.got] = m_axi_wstrb;
-        w.got++;
-        if (m_axi_wlast != (w.got == w.beats)) fail("WLAST misplaced");
-        if (w.got == w.beats) begin
+        if (writes_open.size() == 0) begin
+          early_beats.push_back('{m_axi_wdata, m_axi_wstrb, m_axi_wlast});
+        end else if (take_beat(writes_open[0], m_axi_wdata, m_axi_wstrb, m_axi_wlast)) begin
           void'(writes_open.pop_front());
-          finish_write(w);
         end
       end
       if (m_axi_bvalid && m_axi_bready) begin
@@ -808,8 +839,9 @@ module tb_sd_index;
       m_axi_bid     <= next_bid;
       m_axi_bresp   <= next_bresp;
       m_axi_arready <= chance(arready_pct);
-      m_axi_awready <= chance(awready_pct);
-      m_axi_wready  <= chance(wready_pct);
+      awready_offer <= chance(awready_pct);
+      wready_offer  <= chance(wready_pct);
+      w_burst_taken <= writes_open.size() != 0;
       reg_free_push <= next_push;
       reg_free_addr <= next_push_addr;
     end
@@ -851,6 +883,7 @@ module tb_sd_index;
     read_gate         = 1'b0;
     response_gate     = 1'b0;
     digest_hold       = 1'b0;
+    write_join        = 1'b0;
     directed_valid    = 1'b0;
     locator_start     = LOCATOR_START;
   endtask
@@ -876,6 +909,7 @@ module tb_sd_index;
     read_error_home.delete();
     reads.delete();
     writes_open.delete();
+    early_beats.delete();
     writes_done.delete();
     read_current  = null;
     write_current = null;
@@ -995,7 +1029,8 @@ module tb_sd_index;
 
     wait_settled();
     clock(4);
-    if (reads.size() != 0 || writes_done.size() != 0 || writes_open.size() != 0)
+    if (reads.size() != 0 || writes_done.size() != 0 || writes_open.size() != 0 ||
+        early_beats.size() != 0)
       fail("memory transactions left over");
 
     sd_model_index_config(index_base, bucket_bits, audit_limit, locator_start);
@@ -1387,6 +1422,26 @@ module tb_sd_index;
     final_checks(chain_limit);
   endtask
 
+  // Misses on an empty index, so every digest needs an insert and the full
+  // homes spill, against the write_join memory.
+  task automatic test_write_join();
+    logic [255:0] sent[$];
+    bucket_bits = 5;
+    write_join  = 1'b1;
+    start_index(5);
+    for (int n = 0; n < 600; n++) begin
+      if (sent.size() != 0 && chance(20)) plan.push_back(sent[$urandom_range(sent.size()-1, 0)]);
+      else begin
+        logic [255:0] d;
+        d = random_digest();
+        sent.push_back(d);
+        plan.push_back(d);
+      end
+    end
+    final_checks(chain_limit);
+    if (count_new == 0 || evt_spill == 0) fail("inserts and spills not exercised");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "index_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1411,6 +1466,7 @@ module tb_sd_index;
       "index_inflight": test_inflight(50);
       "index_inflight_miss": test_inflight(0);
       "index_reset": test_reset();
+      "index_write_join": test_write_join();
       default: fail("unknown test");
     endcase
     $display("SD_TEST_RESULT: PASS %s", test_name);

@@ -4,7 +4,7 @@ INDEX_BUILD := $(BUILD)/index
 INDEX_RTL := rtl/common/sd_ram_1r1w.v rtl/common/sd_ram_1r1w_model.v $(shell cat rtl/index/index.f)
 INDEX_TB := dv/sva/sd_index_checker.sv dv/sva/sd_index_wb_checker.sv dv/unit/index/tb_sd_index.sv
 INDEX_TESTS := index_random index_one_bucket index_merge index_chain index_free_empty index_errors index_collide \
-	index_inflight index_inflight_miss index_reset
+	index_inflight index_inflight_miss index_reset index_write_join
 
 # The model is C, so it is compiled with gcc and handed to Verilator as an
 # archive. The audit reaches the bench memory through a weak reference, which
