@@ -37,8 +37,14 @@ list. After such a reset, software must clear the index, or rebuild it from the
 records it received, and then set LOCATOR_NEXT and the free list to match,
 before it sets CTRL.ENABLE.
 
-An APB transfer whose setup phase falls in reset is not a valid transfer. Its
-access phase is completed with PSLVERR and has no effect.
+An APB transfer whose setup phase falls before the synchronized release (while
+``rst_n`` is low, or in the two cycles that end on the first and second rising
+edges after it rises) is not a valid transfer, and neither is one whose access
+phase is open when ``rst_n`` falls, because reset clears the decode of its
+setup phase. The access phase of either waits for ``pready`` and is completed
+with PSLVERR and no effect. A transfer whose setup phase falls in the first
+cycle after the release, the one that ends on the third rising edge, completes
+in its first access phase.
 
 After reset, CTRL.ENABLE is 0 and ``s_axis_tready`` stays low, so a beat
 presented in the first cycle after reset waits until software has loaded the
@@ -545,9 +551,10 @@ and locator and on the control word. A spill writes the new bucket as a burst of
 112 with strobes on bytes 8 to 15 (the control word). AWID is the write-back
 entry (0 to 15), which has one write outstanding at a time, so no two
 outstanding writes carry the same AWID. The W beats of a burst are never
-presented before its AW. Every read and write is issued only when its response
-can be accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high once they
-have risen after reset.
+presented before its AW, but they do not wait for AWREADY, so W can be
+presented while AWVALID waits for AWREADY. Every read and write is issued only
+when its response can be accepted, and ``m_axi_rready`` and ``m_axi_bready``
+stay high once they have risen after reset.
 
 Collisions in flight
 ~~~~~~~~~~~~~~~~~~~~
@@ -669,7 +676,8 @@ C header ``sd_regs.h``.
      - FREE_PUSH_LO
      - WO
      - 
-     - bits 31:0 of a free bucket address, held until FREE_PUSH_HI
+     - bits 31:0 of a free bucket address, kept for every FREE_PUSH_HI write
+       until the next FREE_PUSH_LO write or reset
    * - 0x05C
      - FREE_PUSH_HI
      - WO
@@ -695,7 +703,8 @@ C header ``sd_regs.h``.
      - GEAR_DATA_LO
      - WO, config
      - 
-     - bits 31:0 of a table word, held until GEAR_DATA_HI
+     - bits 31:0 of a table word, kept for every GEAR_DATA_HI write until the
+       next GEAR_DATA_LO write or reset
    * - 0x078
      - GEAR_DATA_HI
      - WO, config
@@ -744,8 +753,10 @@ write and read as 0. A FREE_PUSH_LO write is refused only for its ``pstrb``,
 and an address with bits 6:0 set is refused by the FREE_PUSH_HI write that
 would push it. GEAR_INDEX wraps from 255 to 0 after a GEAR_DATA_HI write.
 An address that is not a multiple of 4 is unmapped, and a read ignores
-``pstrb``. Reset clears the words held from FREE_PUSH_LO and GEAR_DATA_LO, so a
-HI write with no LO write since reset takes 0 as its low word.
+``pstrb``. Reset clears the words kept from FREE_PUSH_LO and GEAR_DATA_LO, so a
+HI write with no LO write since reset takes 0 as its low word. For example, one
+FREE_PUSH_LO write followed by two FREE_PUSH_HI writes pushes two addresses
+with the same low half.
 
 ABORT, RELEASE, IRQ_STATUS, IRQ_ENABLE, FREE_PUSH and the counters work at any
 time. An ABORT write is refused only by ABORT_FULL and by the checks that apply
