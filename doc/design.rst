@@ -1005,7 +1005,11 @@ units as one-cycle pulses in the cycle after the access phase. For ABORT and
 RELEASE that cycle is the abort cycle of the specification. The units see the
 configuration registers directly. STATUS.IDLE is the registered AND of the idle
 bits of all units and no open stream, and STATUS.OPEN and DROP are registered
-copies of ``ing_open`` and ``ing_drop``, a cycle behind the ingress.
+copies of ``ing_open`` and ``ing_drop``, a cycle behind the ingress. The idle
+bits are combinational except ``idx_idle``, which is registered. It resets to 1
+like STATUS.IDLE, because a flop that reset to 0 would clear STATUS.IDLE at the
+first edge after the release and refuse a configuration write in the first
+access.
 
 Each counter is 64 bits with the carry into the high word registered, and the
 high word read includes a pending carry. Reading a LO word captures its HI

@@ -699,7 +699,7 @@ module sd_index (
       evt_merged_q     <= 1'b0;
       evt_spill_q      <= 1'b0;
       evt_free_empty_q <= 1'b0;
-      idle_q           <= 1'b0;
+      idle_q           <= 1'b1;
     end else begin
       evt_probe_q <= alloc;
       evt_merged_q <= merge;

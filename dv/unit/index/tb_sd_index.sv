@@ -623,6 +623,8 @@ module tb_sd_index;
   logic         directed_valid;
   logic [255:0] directed_digest;
 
+  int           since_reset;
+
   // write ready
   logic awready_offer;
   logic wready_offer;
@@ -653,9 +655,14 @@ module tb_sd_index;
       wready_offer  <= 1'b0;
       w_burst_taken <= 1'b0;
       reg_free_push <= 1'b0;
+      since_reset = 0;
     end else begin
       cycle <= cycle + 1;
       if (cycle > watchdog) fail("watchdog");
+
+      // nothing is in flight at reset
+      if (since_reset < 2 && !idx_idle) fail("index not idle in or right after reset");
+      if (since_reset < 2) since_reset++;
 
       // handshakes of the cycle that ends here
       if (sha_dig_valid && idx_dig_ready) begin
