@@ -375,12 +375,14 @@ Records
 -------
 
 Every chunk gives one record. Records of one stream leave in cut order, and
-records of different streams are interleaved freely. Two marker records have
+the order of records of different streams is free. Two marker records have
 length 0: END follows the last chunk of an instance, and ABORT follows the last
-surviving chunk of an aborted instance.
+surviving chunk of an aborted instance. An instance with no bytes has no chunk
+and gives an END record alone, with an instance length of 0.
 
 A record is eight beats on ``m_axis``, beat 0 first, with TLAST on beat 7 and TID
-set to the stream on every beat. Fields not listed are 0.
+set to the stream on every beat. No beat of another record is sent between
+them. Fields not listed are 0.
 
 .. list-table:: Record beats
    :header-rows: 1
@@ -411,7 +413,8 @@ set to the stream on every beat. Fields not listed are 0.
      - 47:0
      - CHUNK: offset of the chunk's first byte. END: length of the
        instance. ABORT: offset just after the last chunk that survived, 0 if
-       none
+       none, and with a count of 2 or more within the oldest instance
+       squashed
    * - 2
      - 63:0
      - locator for NEW, DUPLICATE and WRITE_ERROR, otherwise 0
@@ -856,6 +859,14 @@ number of stream instances that were squashed. It is 1 in the usual case, 0
 when nothing was open, and 2 or more when an earlier instance had been accepted
 up to its TLAST but its last beats were still queued, so that its tail and its
 END record were lost as well. Nothing of any other stream changes.
+
+Only the oldest instance squashed can have chunks that survived, because the
+later ones are still queued behind its tail. For example, with MIN_SIZE and
+AVG_SIZE of 2048 and both masks 0, take an instance of 2144 bytes closed by
+TLAST whose first chunk of 2048 bytes has been cut while its tail is still
+queued, with one beat of the next instance behind it. An abort of the stream
+then gives the CHUNK record of those 2048 bytes, followed by an ABORT record
+with count 2 and offset 2048.
 
 An ABORT or RELEASE write takes effect in the cycle after the access phase in
 which ``pready`` completes it. We call that the abort cycle. A beat accepted up
