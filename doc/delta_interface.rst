@@ -257,14 +257,17 @@ a cyclic-polynomial (Buzhash) hash of the 16 bytes ending at p::
     h(p) = XOR over j = 0 to 15 of rotl32(T[b(p - j)], j)
 
 where b(i) is the byte at position i and rotl32(x, j) rotates the 32-bit word x
-left by j bits. T is a fixed table of 256 words of 32 bits, generated under a
-fixed seed by ``rtl/include/gen_sd_delta_tables.py`` into
-``rtl/include/sd_delta_t.vh`` (and into a C header for the reference model).
-T[0] is 0x1A59FB54. Position p is
-an anchor when ``(h(p) & ANCHOR_MASK) == 0`` and p is at least 8 positions
-after the previous anchor of the part (p - a >= 8), or the part has no earlier
-anchor. Positions 0 to 14 are never anchors, and neither are positions from
-65,536 on.
+left by j bits. T is a fixed table of 256 words of 32 bits. T[0] to T[255],
+then the sketch multipliers M(0) to M(11) with bit 0 forced to 1 by an OR, then
+the sketch addends A(0) to A(11) are 280 successive 32-bit outputs of MT19937
+seeded by ``init_by_array`` with the key {0x5344D17A}, as successive calls of
+Python's ``random.Random(0x5344D17A).getrandbits(32)`` return them.
+``rtl/include/gen_sd_delta_tables.py`` writes them into
+``rtl/include/sd_delta_t.vh``, ``rtl/include/sd_delta_tables.vh`` and a C
+header for the reference model. T[0] is 0x1A59FB54. Position p is an anchor
+when ``(h(p) & ANCHOR_MASK) == 0`` and p is at least 8 positions after the
+previous anchor of the part (p - a >= 8), or the part has no earlier anchor.
+Positions 0 to 14 are never anchors, and neither are positions from 65,536 on.
 
 The 16 bytes ending at an anchor p are its window, starting at p - 15.
 
@@ -283,14 +286,14 @@ order, and each i::
     f(i) = max(f(i), (M(i) * h(p) + A(i)) mod 2^32)
 
 with unsigned compare and multiply. M(i) (odd) and A(i) are the constants
-SD_DELTA_M_i and SD_DELTA_A_i of ``rtl/include/sd_delta_tables.vh``, for
-example M(0) = 0x9442A949 and A(0) = 0xA0240B8B. At the end of the target,
-super-feature k (k = 0, 1, 2) is the CRC-64/XZ of the 16 bytes f(4k),
-f(4k+1), f(4k+2), f(4k+3), each as 4 bytes little-endian. CRC-64/XZ has
-polynomial 0x42F0E1EBA9EA3693, reflected input and output, initial value and
-final XOR of all ones, and gives 0x995DC9BBDF1939FA for the ASCII bytes
-"123456789". A target with no anchor has status NO_ANCHOR and super-features 0.
-The sketch never depends on the base.
+SD_DELTA_M_i and SD_DELTA_A_i of ``rtl/include/sd_delta_tables.vh``, drawn as
+given under Anchors, for example M(0) = 0x9442A949 and A(0) = 0xA0240B8B. At
+the end of the target, super-feature k (k = 0, 1, 2) is the CRC-64/XZ of the 16
+bytes f(4k), f(4k+1), f(4k+2), f(4k+3), each as 4 bytes little-endian.
+CRC-64/XZ has polynomial 0x42F0E1EBA9EA3693, reflected input and output,
+initial value and final XOR of all ones, and gives 0x995DC9BBDF1939FA for the
+ASCII bytes "123456789". A target with no anchor has status NO_ANCHOR and
+super-features 0. The sketch never depends on the base.
 
 Example: the 256-byte part of the anchor example, as a target, has 12 anchors
 and the super-features 0x483BB8797073D828, 0xDE6BFE7275B6459F and
@@ -714,7 +717,10 @@ Where requests meet
        idle or busy
      - decided by STATUS.IDLE as read in that access phase
    * - a job's delta and its record
-     - leave on their own ports, in either order
+     - leave on their own ports, in either order. A job's record can wait until
+       its delta has been taken, so the delta must be drained without waiting
+       for the record. For example, with ``m_axis_delta_tready`` held low, the
+       record of a job with a delta of 102 bytes does not leave
    * - the delta sink stalls
      - the block stops taking input once its buffers fill, and no byte or
        decision changes
