@@ -44,7 +44,8 @@ phase is open when ``rst_n`` falls, because reset clears the decode of its
 setup phase. The access phase of either waits for ``pready`` and is completed
 with PSLVERR and no effect. A transfer whose setup phase falls in the first
 cycle after the release, the one that ends on the third rising edge, completes
-in its first access phase.
+in its first access phase and sees every register at its reset value (STATUS
+reads 0x00000001), so a configuration write there is accepted.
 
 After reset, CTRL.ENABLE is 0 and ``s_axis_tready`` stays low, so a beat
 presented in the first cycle after reset waits until software has loaded the
@@ -554,10 +555,10 @@ and locator and on the control word. A spill writes the new bucket as a burst of
 112 with strobes on bytes 8 to 15 (the control word). AWID is the write-back
 entry (0 to 15), which has one write outstanding at a time, so no two
 outstanding writes carry the same AWID. The W beats of a burst are never
-presented before its AW, but they do not wait for AWREADY, so W can be
-presented while AWVALID waits for AWREADY. Every read and write is issued only
-when its response can be accepted, and ``m_axi_rready`` and ``m_axi_bready``
-stay high once they have risen after reset.
+presented before its AW, but they do not wait for AWREADY and can be presented
+while AWVALID waits for it. Every read and write is issued only when its
+response can be accepted, and ``m_axi_rready`` and ``m_axi_bready`` stay high
+once they have risen after reset.
 
 Collisions in flight
 ~~~~~~~~~~~~~~~~~~~~
