@@ -380,6 +380,10 @@ ready.
   `final_lengths` and `second_pass` on seeds 2 to 6 only. Seeds 7 to 20 of
   the 18 later tests have not been run. The reset aim and edge tests ran on
   seeds 1 to 3 when they were written and have not been swept.
+- The dynamic-Huffman LZ77 compressor, the companion block that compresses
+  unique chunks at 8 bytes per cycle, is not built. The delta engine was built
+  first, and the compressor is the next companion block. It has no plan or RTL
+  yet.
 - Delta engine: the whole engine synthesizes to 99,828 cells, well above the
   60,000 cells that its plan expected (Synthesis, section Delta engine). The
   anchor unit's eight copies of the hash table in logic and the sketch's twelve
