@@ -55,13 +55,16 @@ class sd_axi_memory extends sd_mem_view;
 
   // Optional modes, all off by default: a ready pattern per channel (AR, AW,
   // W, and the valid of R and B), read beats of different IDs switched at every beat, a read error on
-  // one beat of the burst, DECERR as well as SLVERR, and W beats taken
-  // before their AW, as AXI4 lets a slave do.
+  // one beat of the burst, DECERR as well as SLVERR, W beats taken
+  // before their AW, and AWREADY raised only while AWVALID and WVALID are
+  // both high, as AXI4 lets a slave do.
   sd_ready_mode_e     ready_mode   [5] = '{default: READY_PERCENT};
   int                 stretch_low_max = 1000;
   int                 stretch_high_max = 30;
   bit                 interleave_switch = 0;
   bit                 w_before_aw = 0;
+  bit                 aw_waits_for_w = 0;
+  bit                 aw_allowed;
   int                 read_error_beat = ERROR_BEAT_ALL;
   bit                 decode_errors = 0;
   bit                 ready_level  [5];
@@ -87,6 +90,7 @@ class sd_axi_memory extends sd_mem_view;
   int                 max_writes_outstanding;
   longint             interleaved_beats;
   longint             early_w_beats;
+  longint             aw_waits_on_w;
   longint             reordered_reads;
   longint             reordered_responses;
   longint             stall_longest[5];
@@ -135,6 +139,7 @@ class sd_axi_memory extends sd_mem_view;
     w_bursts_done = 0;
     w_beats_in_burst = 0;
     aw_waiting = 0;
+    aw_allowed = 0;
     last_r_id = -1;
     last_r_open = 0;
     for (int c = 0; c < 5; c++) begin
@@ -481,6 +486,16 @@ class sd_axi_memory extends sd_mem_view;
     bit w_last;
     forever begin
       @(negedge vif.clk);
+
+      // AWREADY is set from this cycle's AWVALID and WVALID, and the
+      // handshakes are sampled a time unit later, after the block has seen it.
+      if (aw_waits_for_w) begin
+        if (w_before_aw) fail("bench memory set to take W before AW and to hold AW for W at once");
+        vif.m_axi_awready = vif.rst_n && aw_allowed && vif.m_axi_awvalid && vif.m_axi_wvalid;
+        if (vif.rst_n && vif.m_axi_awvalid && !vif.m_axi_wvalid) aw_waits_on_w++;
+        #1;
+      end
+
       ar_fire = vif.rst_n && vif.m_axi_arvalid && vif.m_axi_arready;
       aw_fire = vif.rst_n && vif.m_axi_awvalid && vif.m_axi_awready;
       w_fire = vif.rst_n && vif.m_axi_wvalid && vif.m_axi_wready;
@@ -515,6 +530,7 @@ class sd_axi_memory extends sd_mem_view;
       w_data = vif.m_axi_wdata;
       w_strobe = vif.m_axi_wstrb;
       w_last = vif.m_axi_wlast;
+      if (aw_waits_for_w && aw_fire && !vif.m_axi_wvalid) fail("WVALID fell as AWREADY rose");
       @(posedge vif.clk);
       #1;
       if (!vif.rst_n) begin
@@ -615,7 +631,10 @@ class sd_axi_memory extends sd_mem_view;
       end
 
       vif.m_axi_arready = ready_next(0, ar_ready_percent);
-      vif.m_axi_awready = ready_next(1, aw_ready_percent);
+      if (aw_waits_for_w) begin
+        aw_allowed = ready_next(1, aw_ready_percent);
+        vif.m_axi_awready = 1'b0;
+      end else vif.m_axi_awready = ready_next(1, aw_ready_percent);
       if (w_before_aw) vif.m_axi_wready = ready_next(2, w_ready_percent);
       else if (ready_mode[2] == READY_PERCENT)
         vif.m_axi_wready = (writes_data.size() > 0 || aw_fire) && chance(w_ready_percent);
