@@ -26,7 +26,7 @@ package sd_memory_tests_pkg;
     function bit has(string name);
       case (name)
         "mem_reorder", "mem_stall", "mem_beat_errors", "mem_software_index", "mem_merge_write",
-            "mem_address_wrap":
+            "mem_address_wrap", "mem_aw_with_w":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -44,6 +44,7 @@ package sd_memory_tests_pkg;
         "mem_software_index": mem_software_index();
         "mem_merge_write":    mem_merge_write();
         "mem_address_wrap":   mem_address_wrap();
+        "mem_aw_with_w":      mem_aw_with_w();
         default:              fail({"unknown test ", name});
       endcase
     endtask
@@ -526,6 +527,50 @@ package sd_memory_tests_pkg;
                      wrapped, unwrapped, at_zero));
       if (wrapped == 0 || unwrapped == 0) fail("the chunks did not reach home buckets on both sides of the wrap");
       env.finish();
+    endtask
+
+    // The memory raises AWREADY only in a cycle in which AWVALID and WVALID
+    // are both high, and WREADY only for a burst whose AW it has taken. A
+    // master that holds W back until AWREADY hangs at its first insert, and
+    // the watchdog ends the run. First one short instance, then eight
+    // streams with spills while the memory also stalls and reorders.
+    task mem_aw_with_w();
+      sd_cfg c = new();
+      byte unsigned data[];
+      int streams[$];
+      c.min_size = 2048;
+      c.avg_size = 2048;
+      c.max_size = 4096;
+      c.mask_strict = 64'h0000_0000_000F_0000;
+      c.mask_loose = 64'h0000_0000_000F_0000;
+      c.randomize_index();
+      c.bucket_bits = $urandom_range(3, 2);
+      c.chain_limit = 32;
+      env.mem.aw_waits_for_w = 1;
+      top.bring_up(c);
+
+      // one instance on stream 0 into an empty index
+      top.fill_random(data, 2100);
+      env.source.send(0, top.make_instance(data, sd_seg_policy::full()));
+      env.wait_drained();
+      note($sformatf("first instance: %0d records, %0d writes", env.sb.chunk_records, env.mem.write_bursts));
+      if (env.mem.write_bursts == 0) fail("no index write for the first instance");
+
+      // eight streams of random data
+      top.busy_memory();
+      top.random_backpressure();
+      for (int s = 0; s < SD_NUM_STREAMS; s++) streams.push_back(s);
+      streams.shuffle();
+      for (int k = 0; k < 8; k++) begin
+        top.fill_random(data, top.scaled($urandom_range(48 * 1024, 16 * 1024)));
+        env.source.send(streams[k], top.make_instance(data, sd_seg_policy::random_policy()));
+      end
+      env.end_checks();
+      memory_summary();
+      note($sformatf("%0d writes, %0d of them links, %0d cycles of AWVALID waiting for WVALID",
+                     env.mem.write_bursts, env.mem.link_writes, env.mem.aw_waits_on_w));
+      if (env.mem.link_writes == 0) fail("no spill, so no link write met the memory");
+      env.end_test();
     endtask
   endclass
 

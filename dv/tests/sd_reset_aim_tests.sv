@@ -59,6 +59,9 @@ package sd_reset_aim_tests_pkg;
     int              cut_op;
     bit              cut_refused;
 
+    // rising edges of clk since rst_n rose, -1 while it is low
+    int              release_edges = -1;
+
     // what the block must hold after the reset
     bit       [31:0] held_gear;
     bit       [31:0] held_free;
@@ -71,7 +74,7 @@ package sd_reset_aim_tests_pkg;
     function bit has(string name);
       case (name)
         "reset_gear_load", "reset_write_gap", "reset_write_responses", "reset_link_write",
-            "memory_w_ahead":
+            "memory_w_ahead", "first_access_status", "first_access_config":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -92,6 +95,8 @@ package sd_reset_aim_tests_pkg;
         "reset_write_gap":       reset_write_gap();
         "reset_write_responses": reset_write_responses();
         "reset_link_write":      reset_link_write();
+        "first_access_status":   first_access_status();
+        "first_access_config":   first_access_config();
         default:                 fail({"unknown test ", name});
       endcase
     endtask
@@ -730,6 +735,211 @@ package sd_reset_aim_tests_pkg;
       end
       report_hits();
       foreach (aims[i]) require_hits(aims[i], 1);
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------
+    // first_access_status, first_access_config
+
+    task follow_release();
+      fork
+        forever begin
+          @(vif.rst_n);
+          release_edges = vif.rst_n === 1'b1 ? 0 : -1;
+        end
+        forever begin
+          @(posedge vif.clk);
+          if (vif.rst_n === 1'b1 && release_edges >= 0 && release_edges < 100) release_edges++;
+        end
+      join_none
+    endtask
+
+    // The first valid transfer after reset. The logic leaves reset at edge 2
+    // after rst_n rose and PREADY rises at edge 3, so the setup phase is in
+    // the cycle ending at edge 3 and the access phase in the one ending at
+    // edge 4. The ports are checked at each of those cycles, so an access
+    // that slips by a cycle fails here rather than passing late.
+    task first_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                      output bit slverr);
+      if (release_edges != 1 || env.apb.busy)
+        fail($sformatf("first access started %0d edges after rst_n rose, APB busy %0d", release_edges,
+                       env.apb.busy));
+      fork
+        env.apb.access(write, addr, wdata, write ? 4'hF : 4'h0, rdata, slverr);
+        begin
+          @(negedge vif.clk);
+          if (release_edges != 1 || vif.psel)
+            fail($sformatf("PSEL %0d in the cycle ending at edge %0d", vif.psel, release_edges + 1));
+          @(negedge vif.clk);
+          if (release_edges != 2 || !vif.psel || vif.penable || vif.paddr != addr || vif.pwrite != write)
+            fail($sformatf("no setup phase of the access to %03h in the cycle ending at edge 3 (edge %0d, PSEL %0d PENABLE %0d PADDR %03h)",
+                           addr, release_edges + 1, vif.psel, vif.penable, vif.paddr));
+          @(negedge vif.clk);
+          if (release_edges != 3 || !vif.psel || !vif.penable || vif.paddr != addr)
+            fail($sformatf("no access phase of the access to %03h in the cycle ending at edge 4 (edge %0d, PSEL %0d PENABLE %0d)",
+                           addr, release_edges + 1, vif.psel, vif.penable));
+          if (!vif.pready) fail("PREADY low in the access phase ending at edge 4");
+        end
+      join
+    endtask
+
+    // Traffic on every stream until an input beat is at the port while the
+    // memory holds a read or write it has taken, then a reset of the given
+    // length.
+    // Returns in the last cycle the logic spends in reset.
+    task reset_in_traffic(int round, int length);
+      sd_axi_memory m = env.mem;
+      longint start;
+      string state;
+      top.multi_traffic(top.scaled(200 * 1024), 2);
+      cycles($urandom_range(4000, 1000));
+      env.cfg.free_refill = 0;
+      start = vif.cycle;
+      forever begin
+        bit index_open;
+        @(posedge vif.clk);
+        #3;
+        index_open = m.reads.size() > 0 || m.writes_outstanding() > 0;
+        state = $sformatf("input beat %0d (TREADY %0d), %0d reads and %0d writes open, AR %0d AW %0d W %0d",
+                          vif.s_axis_tvalid, vif.s_axis_tready, m.reads.size(), m.writes_outstanding(),
+                          vif.m_axi_arvalid, vif.m_axi_awvalid, vif.m_axi_wvalid);
+        if (!env.apb.busy && !env.free_lock && vif.s_axis_tvalid && index_open) break;
+        if (vif.cycle - start > 200000) fail($sformatf("round %0d: no input and index traffic at once, %s", round, state));
+      end
+      note($sformatf("round %0d: reset of %0d cycles at cycle %0d after %0d records, %s", round, length, vif.cycle,
+                     env.sink.records_taken, state));
+      reset_now(length);
+    endtask
+
+    // Power-up in round 0, then resets in traffic as a pulse between two
+    // edges, for one clock and for 2 to 30 clocks.
+    task release_round(int round, int lengths[$]);
+      if (round == 0) leave_reset();
+      else reset_in_traffic(round, lengths[round-1]);
+    endtask
+
+    task first_access_status();
+      sd_cfg c = new();
+      bit [31:0] status;
+      bit slverr;
+      int lengths[$];
+      lengths = '{0, 1, $urandom_range(30, 2)};
+      lengths.shuffle();
+      top.small_chunks(c);
+      c.randomize_index();
+      top.busy_memory();
+      top.random_backpressure();
+      env.source.max_burst = 8;
+      follow_release();
+      env.start();
+      cycles($urandom_range(10, 3));
+
+      for (int round = 0; round < 4; round++) begin
+        release_round(round, lengths);
+        first_access(1'b0, SD_REG_STATUS, 0, status, slverr);
+        if (slverr || status != 32'h1)
+          fail($sformatf("round %0d: STATUS read in the first access after reset: %08h, PSLVERR %0d", round,
+                         status, slverr));
+        note($sformatf("round %0d: STATUS %08h in the access phase ending at edge 4", round, status));
+
+        c.free_refill = 1;
+        c.randomize_index();
+        env.configure(c);
+        top.multi_traffic(top.scaled(96 * 1024), 1);
+        env.wait_drained();
+        if (round < 3) round_checks();
+      end
+      env.finish();
+    endtask
+
+    // Configuration after the first access, with MIN_SIZE left as that
+    // access wrote it
+    task configure_kept_min(sd_cfg c);
+      bit [31:0] value;
+      env.cfg = c;
+      note(c.describe());
+      env.apb.write_ok(SD_REG_CTRL, 0);
+      env.wait_idle();
+      sd_model_reset(env.gear_build);
+      env.apb.write_ok(SD_REG_AVG_SIZE, c.avg_size);
+      env.apb.write_ok(SD_REG_MAX_SIZE, c.max_size);
+      env.apb.write64(SD_REG_MASK_STRICT_LO, c.mask_strict);
+      env.apb.write64(SD_REG_MASK_LOOSE_LO, c.mask_loose);
+      sd_model_config(c.min_size, c.avg_size, c.max_size, c.mask_strict, c.mask_loose);
+      if (env.gear_build) env.load_gear_table();
+      else env.apb.write_refused(SD_REG_GEAR_INDEX, 0);
+      env.setup_index();
+      env.apb.write_ok(SD_REG_IRQ_ENABLE, 32'h7);
+      env.apb.write_ok(SD_REG_CTRL, 32'h1);
+      env.apb.read_ok(SD_REG_STATUS, value);
+      if (!value[SD_STATUS_ENABLED]) fail($sformatf("STATUS.ENABLED clear after enable (%08h)", value));
+    endtask
+
+    // Masks of 10 and 8 bits put most cuts soon after MIN_SIZE. The model
+    // cuts the data with 4096, and the same data cut with 2048 must give
+    // MATCH chunks shorter than 4096, so a write that was lost shows as a
+    // record mismatch.
+    task cut_with_kept_min(sd_cfg c, int round);
+      byte unsigned data[4][];
+      int streams[$];
+      int shorter = 0;
+      c.randomize_index();
+      c.min_size = 4096;
+      c.avg_size = 4096 * $urandom_range(2, 1);
+      c.max_size = 65536;
+      c.mask_strict = random_mask(10, 62, 40);
+      c.mask_loose = random_mask(8, 62, 40);
+      c.free_refill = 1;
+      configure_kept_min(c);
+
+      // the model's stream 15 cuts the data ahead, so it carries no traffic
+      for (int s = 0; s < SD_NUM_STREAMS - 1; s++) streams.push_back(s);
+      streams.shuffle();
+      sd_model_config(2048, c.avg_size, c.max_size, c.mask_strict, c.mask_loose);
+      foreach (data[k]) begin
+        sd_record list[$];
+        top.fill_random(data[k], top.scaled($urandom_range(40 * 1024, 16 * 1024)));
+        top.model_chunks(data[k], list);
+        foreach (list[i]) if (list[i].reason == SD_REASON_MATCH && list[i].length < 4096) shorter++;
+      end
+      sd_model_config(c.min_size, c.avg_size, c.max_size, c.mask_strict, c.mask_loose);
+      if (shorter == 0) fail($sformatf("round %0d: the data cuts the same with MIN_SIZE 2048 and 4096", round));
+
+      foreach (data[k]) env.source.send(streams[k], top.make_instance(data[k], sd_seg_policy::random_policy()));
+      env.wait_drained();
+      note($sformatf("round %0d: %0d chunks cut with MIN_SIZE 4096, %0d MATCH chunks below 4096 with 2048",
+                     round, env.sb.chunk_records, shorter));
+    endtask
+
+    // Before each reset in traffic MIN_SIZE is set to 3072, so a reset that
+    // kept it and a write that was lost read back differently from 4096.
+    task first_access_config();
+      sd_cfg c = new();
+      bit [31:0] unused;
+      bit slverr;
+      int lengths[$];
+      lengths = '{0, 1, $urandom_range(30, 2)};
+      lengths.shuffle();
+      top.small_chunks(c);
+      c.randomize_index();
+      top.busy_memory();
+      top.random_backpressure();
+      env.source.max_burst = 8;
+      follow_release();
+      env.start();
+      cycles($urandom_range(10, 3));
+
+      for (int round = 0; round < 4; round++) begin
+        if (round > 0) env.reconfigure(3072, c.avg_size, c.max_size, c.mask_strict, c.mask_loose);
+        release_round(round, lengths);
+        first_access(1'b1, SD_REG_MIN_SIZE, 4096, unused, slverr);
+        if (slverr)
+          fail($sformatf("round %0d: write of 4096 to MIN_SIZE in the first access after reset ended with PSLVERR",
+                         round));
+        expect_reg(SD_REG_MIN_SIZE, 4096, $sformatf("round %0d, MIN_SIZE after the first access", round));
+        cut_with_kept_min(c, round);
+        if (round < 3) round_checks();
+      end
       env.finish();
     endtask
 

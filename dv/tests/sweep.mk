@@ -8,8 +8,9 @@ SWEEP_TESTS ?= single_random segmentation multi_stream collide max_match cut_edg
 	abort_two_instances aborts16 abort_full release_edge config_busy free_push_spill \
 	cut_phases flat_data size_limits byte_interleave record_stall cut_storm \
 	reset_storm abort_every irq_races apb_edges \
-	mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap \
+	mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap mem_aw_with_w \
 	keep_cuts keep_last reset_gear_load reset_write_gap reset_write_responses reset_link_write \
+	first_access_status first_access_config \
 	index_shared_chain index_reserved_bits index_large_table keep_drop
 SWEEP_BUILDS ?= rabin gear
 SWEEP_TIMEOUT ?= 900

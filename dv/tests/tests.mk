@@ -14,9 +14,11 @@ CTRL_TESTS := release_edge reset_ports counters free_push_spill reset_alone abor
 	abort_two_instances abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
 DATA_TESTS := cut_phases flat_data size_limits record_stall cut_storm byte_interleave
 CONTROL_TESTS := reset_storm abort_every irq_races apb_edges
-MEMORY_TESTS := mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap
+MEMORY_TESTS := mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap \
+	mem_aw_with_w
 KEEP_TESTS := keep_cuts keep_last
-RESET_AIM_TESTS := reset_gear_load reset_link_write reset_write_responses reset_write_gap memory_w_ahead
+RESET_AIM_TESTS := reset_gear_load reset_link_write reset_write_responses reset_write_gap memory_w_ahead \
+	first_access_status first_access_config
 EDGE_TESTS := keep_drop index_large_table index_shared_chain index_reserved_bits
 TOP_TESTS := $(CTRL_TESTS) $(CONTROL_TESTS) $(MEMORY_TESTS) $(DATA_TESTS) $(KEEP_TESTS) $(RESET_AIM_TESTS) $(EDGE_TESTS) $(TOP_TESTS)
 TOP_SEED ?= 1
