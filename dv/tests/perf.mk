@@ -1,7 +1,8 @@
 # Performance figures and ring stress tests of sd_top, on both builds. The
 # binaries come from the top-level rule in tests.mk.
 
-PERF_TESTS := perf16 perf1 latency latency_load inflight ring_full_cut ring_offsets tiny_files small_files
+PERF_TESTS := perf16 perf1 latency latency_load inflight inflight_spill16 inflight_spill4 inflight_spill1 \
+	ring_full_cut ring_offsets tiny_files small_files
 PERF_SEED ?= 1
 PERF_TIMEOUT ?= 600
 PERF_ARGS ?=

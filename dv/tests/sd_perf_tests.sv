@@ -209,14 +209,22 @@ package sd_perf_tests_pkg;
     sd_env   env;
     int      scale = 100;
 
+    // port monitor of inflight_spill, running totals per cycle
+    longint  monitor_start;
+    longint  first_eight_cycle;
+    longint  last_beat_cycle;
+    longint  read_totals [$];
+    longint  write_totals[$];
+
     function new(sd_vif_t vif);
       this.vif = vif;
     endfunction
 
     function bit has(string name);
       case (name)
-        "perf16", "perf1", "latency", "latency_load", "inflight", "ring_full_cut", "ring_offsets",
-            "tiny_files", "small_files":
+        "perf16", "perf1", "latency", "latency_load", "inflight", "inflight_spill16",
+            "inflight_spill4", "inflight_spill1", "ring_full_cut", "ring_offsets", "tiny_files",
+            "small_files":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -230,16 +238,19 @@ package sd_perf_tests_pkg;
       watch.verbose = $test$plusargs("verbose");
       void'($value$plusargs("scale=%d", scale));
       case (name)
-        "perf16":        perf16();
-        "perf1":         perf1();
-        "latency":       latency();
-        "latency_load":  latency_load();
-        "inflight":      inflight();
-        "ring_full_cut": ring_full_cut();
-        "ring_offsets":  ring_offsets();
-        "tiny_files":    tiny_files();
-        "small_files":   small_files();
-        default:         fail({"unknown test ", name});
+        "perf16":           perf16();
+        "perf1":            perf1();
+        "latency":          latency();
+        "latency_load":     latency_load();
+        "inflight":         inflight();
+        "inflight_spill16": inflight_spill(16);
+        "inflight_spill4":  inflight_spill(4);
+        "inflight_spill1":  inflight_spill(1);
+        "ring_full_cut":    ring_full_cut();
+        "ring_offsets":     ring_offsets();
+        "tiny_files":       tiny_files();
+        "small_files":      small_files();
+        default:            fail({"unknown test ", name});
       endcase
     endtask
 
@@ -806,6 +817,190 @@ package sd_perf_tests_pkg;
         fail($sformatf("only %0d cycles with digests waiting at the index", watch.backlog_cycles));
       if ($sformatf("%0.1f", mean) != "16.0")
         fail($sformatf("%0.3f bucket reads open while digests wait, target 16", mean));
+      env.end_test();
+    endtask
+
+    // Sample the AXI ports once a cycle. A read counts from its AR handshake
+    // through its RLAST, a write from its AW handshake through its B.
+    task monitor_ports();
+      longint reads = 0;
+      longint writes = 0;
+      longint read_sum = 0;
+      longint write_sum = 0;
+      monitor_start = -1;
+      first_eight_cycle = -1;
+      last_beat_cycle = -1;
+      read_totals.delete();
+      write_totals.delete();
+      forever begin
+        @(negedge vif.clk);
+        if (monitor_start < 0) monitor_start = vif.cycle;
+        if (vif.rst_n) begin
+          if (vif.m_axi_arvalid && vif.m_axi_arready) reads++;
+          if (vif.m_axi_awvalid && vif.m_axi_awready) writes++;
+          if (vif.s_axis_tvalid && vif.s_axis_tready) last_beat_cycle = vif.cycle;
+        end
+        if (reads >= 8 && first_eight_cycle < 0) first_eight_cycle = vif.cycle;
+        read_sum += reads;
+        write_sum += writes;
+        read_totals.push_back(read_sum);
+        write_totals.push_back(write_sum);
+        if (vif.rst_n && vif.m_axi_rvalid && vif.m_axi_rready && vif.m_axi_rlast) reads--;
+        if (vif.rst_n && vif.m_axi_bvalid && vif.m_axi_bready) writes--;
+      end
+    endtask
+
+    function real window_mean(ref longint totals[$], input longint start, input longint stop);
+      longint earlier = totals[start-monitor_start-1];
+      return real'(totals[stop-monitor_start] - earlier) / real'(stop - start + 1);
+    endfunction
+
+    // Tiny files that all miss, sent round robin over the first `streams`
+    // streams. Every home bucket starts full with no overflow, and with 2^16
+    // of them nearly every miss spills, because a second miss of a home is
+    // rare and inserts into the bucket that the first one took. The ports do
+    // not show whether a digest waits for its read, so only the reads and
+    // writes in flight are measured.
+    task inflight_spill(int streams);
+      sd_cfg c = new();
+      int files = scaled(700);
+      int room;
+      byte unsigned plan[$][];
+      bit [SD_DIGEST_W-1:0] digests[$];
+      bit seen[string];
+      int misses[int];
+      int news[int];
+      int chain_errors[int];
+      longint unsigned locator = 64'h5B11_0000_0000_0000;
+      longint expect_new = 0;
+      longint expect_chain_errors = 0;
+      longint expect_spills = 0;
+      longint expect_reads = 0;
+      longint window_start;
+      longint window_end;
+      real reads_mean;
+      real writes_mean;
+      string tenths = "";
+      string name = $sformatf("inflight_spill%0d", streams);
+
+      c.bucket_bits = 16;
+      c.chain_limit = 8;
+      room = 3 * (c.chain_limit - 1);
+      fixed_memory(300, 0);
+      env.sink.ready_percent = 100;
+      env.source.round_robin = 1;
+      fork
+        monitor_ports();
+      join_none
+      bring_up(c);
+
+      // files of 1 to 40 bytes, every digest distinct
+      for (int i = 0; i < files; i++) begin
+        byte unsigned data[];
+        bit [SD_DIGEST_W-1:0] digest;
+        do begin
+          fill_random(data, $urandom_range(40, 1));
+          digest = sha256(data);
+        end while (seen.exists(hex256(digest)));
+        seen[hex256(digest)] = 1;
+        plan.push_back(data);
+        digests.push_back(digest);
+      end
+
+      // three entries in every home bucket
+      for (int home = 0; home < (1 << c.bucket_bits); home++) begin
+        bit [SD_DIGEST_W-1:0] entries[$];
+        longint unsigned locators[$];
+        while (entries.size() < 3) begin
+          bit [SD_DIGEST_W-1:0] digest = digest_for_home(home);
+          if (seen.exists(hex256(digest))) continue;
+          seen[hex256(digest)] = 1;
+          entries.push_back(digest);
+          locators.push_back(locator);
+          env.sb.preload(digest, locator);
+          locator++;
+        end
+        write_bucket(env.cfg.index_base + 128 * longint'(home), entries, locators, 0);
+      end
+
+      // expected index results, from the bucket layout and CHAIN_LIMIT
+      // The chain of a home holds 3 + k entries before its miss k (from 0),
+      // so that miss reads 1 + ceil(k / 3) buckets until the chain is full.
+      foreach (digests[i]) begin
+        int home = home_index(digests[i]);
+        misses[home] = misses.exists(home) ? misses[home] + 1 : 1;
+      end
+      foreach (misses[home]) begin
+        int inserts = misses[home] < room ? misses[home] : room;
+        for (int k = 0; k < misses[home]; k++) expect_reads += 1 + ((k < room ? k : room) + 2) / 3;
+        expect_new += inserts;
+        expect_chain_errors += misses[home] - inserts;
+        expect_spills += (inserts + 2) / 3;
+      end
+
+      foreach (plan[i]) begin
+        byte unsigned data[] = plan[i];
+        env.source.send(i % streams, make_instance(data, sd_seg_policy::full()));
+      end
+      env.end_checks();
+
+      // results per home bucket
+      foreach (digests[i]) begin
+        string key = hex256(digests[i]);
+        int home = home_index(digests[i]);
+        sd_index_entry entry;
+        if (!env.sb.book.exists(key)) fail($sformatf("no record of digest %s", digest_text(digests[i])));
+        entry = env.sb.book[key];
+        if (entry.news + entry.chain_errors != 1)
+          fail($sformatf("digest %s of home %0d: %0d NEW, %0d DUPLICATE, %0d CHAIN_ERROR, %0d other errors",
+                         digest_text(digests[i]), home, entry.news, entry.duplicates,
+                         entry.chain_errors, entry.read_errors + entry.write_errors));
+        news[home] = (news.exists(home) ? news[home] : 0) + entry.news;
+        chain_errors[home] = (chain_errors.exists(home) ? chain_errors[home] : 0) + entry.chain_errors;
+      end
+      foreach (misses[home]) begin
+        int inserts = misses[home] < room ? misses[home] : room;
+        if (news[home] != inserts || chain_errors[home] != misses[home] - inserts)
+          fail($sformatf("home %0d with %0d misses: %0d NEW and %0d CHAIN_ERROR, expected %0d and %0d",
+                         home, misses[home], news[home], chain_errors[home], inserts,
+                         misses[home] - inserts));
+      end
+      if (env.sb.chunk_records != files || env.counters[SD_CNT_PROBES] != files ||
+          env.counters[SD_CNT_NEW] != expect_new ||
+          env.counters[SD_CNT_INDEX_ERRORS] != expect_chain_errors ||
+          env.counters[SD_CNT_SPILLS] != expect_spills ||
+          env.counters[SD_CNT_BUCKET_READS] != expect_reads ||
+          env.counters[SD_CNT_CHAIN_READS] != expect_reads - files)
+        fail($sformatf("%0d chunk records, %0d probes, %0d NEW, %0d errors, %0d spills, %0d bucket reads, %0d chain reads, expected %0d, %0d, %0d, %0d, %0d, %0d, %0d",
+                       env.sb.chunk_records, env.counters[SD_CNT_PROBES], env.counters[SD_CNT_NEW],
+                       env.counters[SD_CNT_INDEX_ERRORS], env.counters[SD_CNT_SPILLS],
+                       env.counters[SD_CNT_BUCKET_READS], env.counters[SD_CNT_CHAIN_READS], files,
+                       files, expect_new, expect_chain_errors, expect_spills, expect_reads,
+                       expect_reads - files));
+      if (env.counters[SD_CNT_FREE_EMPTY] != 0)
+        fail($sformatf("%0d probes waited for the free list", env.counters[SD_CNT_FREE_EMPTY]));
+
+      // from 2,000 cycles after eight reads were first outstanding to the last input beat
+      if (first_eight_cycle < 0) fail("eight bucket reads were never outstanding");
+      window_start = first_eight_cycle + 2000;
+      window_end = last_beat_cycle;
+      if (window_start > window_end)
+        fail($sformatf("no window: eight reads first outstanding at cycle %0d, last input beat at %0d",
+                       first_eight_cycle, window_end));
+      reads_mean = window_mean(read_totals, window_start, window_end);
+      writes_mean = window_mean(write_totals, window_start, window_end);
+      for (int part = 0; part < 10; part++) begin
+        longint length = (window_end - window_start + 1) / 10;
+        longint start = window_start + part * length;
+        tenths = {tenths, $sformatf(" %0.1f", window_mean(read_totals, start, start + length - 1))};
+      end
+      note($sformatf("%0d files on %0d streams, %0d NEW (%0d spills), %0d CHAIN_ERROR, %0d bucket reads",
+                     files, streams, expect_new, expect_spills, expect_chain_errors, expect_reads));
+      note($sformatf("window: cycles %0d to %0d, eight reads first outstanding at %0d, run ended at %0d",
+                     window_start, window_end, first_eight_cycle, vif.cycle));
+      note($sformatf("bucket reads in flight by tenths of the window:%s", tenths));
+      note($sformatf("FIGURE %s %0.1f (%0.3f) bucket reads and %0.2f writes in flight on average over %0d cycles (no target)",
+                     name, reads_mean, reads_mean, writes_mean, window_end - window_start + 1));
       env.end_test();
     endtask
 
