@@ -301,9 +301,19 @@ ready.
   fails on the first difference or a missing input. Until it passes on the
   deployed chunker's data, boundaries may differ from stored data although
   every test passes.
-- Reads in flight reach 16 only while write-back keeps up. If every lookup
-  spills, a write-back entry holds each miss for two serial writes and reads
-  fall to about 8 at 300 cycles of memory latency (Design review, row L2).
+- Reads in flight reach 16 only while write-back keeps up. With 700 tiny
+  files (1 to 40 bytes) that all miss a full home bucket (BUCKETS 16,
+  CHAIN_LIMIT 8, every home bucket holding three entries and no overflow,
+  300 cycles of memory latency for reads and for writes), 697 of the 700
+  lookups spill, and each spill holds its write-back entry for two serial
+  writes. The mean number of bucket reads in flight is then 7.0 with sixteen
+  streams and 7.7 to 8.0 with one or four streams, in both builds. With one
+  or four streams 15.2 to 15.7 writes are outstanding, close to the 16
+  write-back entries, so write-back bounds the reads. With sixteen streams
+  only 13.7 to 13.9 are, so the supply of digests sets the figure more than
+  write-back does (`make top_rabin_inflight_spill16`,
+  `make top_rabin_inflight_spill4`, `make top_rabin_inflight_spill1` and the
+  same for `top_gear_`, seed 1; Design review, row L2).
 - Layout is incomplete. At the release sources the run `index_match_harness`
   (30,954 cells) has not been made, and `staging` is a miss after two
   attempts (Layout, sections Results and Not run). In its first attempt
