@@ -302,9 +302,9 @@ ready.
   deployed chunker's data, boundaries may differ from stored data although
   every test passes.
 - Reads in flight reach 16 only while write-back keeps up. With 700 tiny
-  files (1 to 40 bytes) that all miss a full home bucket (BUCKETS 16,
-  CHAIN_LIMIT 8, every home bucket holding three entries and no overflow,
-  300 cycles of memory latency for reads and for writes), 697 of the 700
+  files (1 to 40 bytes) that all miss a full home bucket (BUCKETS 16, so
+  65,536 home buckets, CHAIN_LIMIT 8, every home bucket holding three
+  entries and no overflow, 300 cycles of memory latency for reads and for writes), 697 of the 700
   lookups spill, and each spill holds its write-back entry for two serial
   writes. The mean number of bucket reads in flight is then 7.0 with sixteen
   streams and 7.7 to 8.0 with one or four streams, in both builds. With one
