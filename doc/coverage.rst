@@ -549,14 +549,53 @@ with its write response. One more burst is cut by a reset of the bundle with
 its eight beats held, and must leave memory unchanged and the memory's held
 data empty. The test requires 33 beats taken ahead of their AW.
 
-The five tests ran on seeds 1 to 3 on both builds when they were added. They
-are not in ``SWEEP_TESTS``.
+The five tests ran on seeds 1 to 3 on both builds when they were added.
+
+Two more tests place the first valid APB transfer after a reset where the
+specification allows it (Stord-CDC interface specification, Clock and reset).
+The logic leaves reset on the second rising edge after ``rst_n`` rises and
+``pready`` rises on the third, so the transfer has its setup phase in the
+cycle that ends on the third edge and its access phase in the cycle that ends
+on the fourth. The bench counts the edges from the rise of ``rst_n`` and
+fails unless ``psel`` is low in the cycle that ends on the second edge, the
+setup phase is in the cycle that ends on the third, and the access phase, with
+``pready`` high, is in the cycle that ends on the fourth. Each test makes this
+access after power-up and after three resets in traffic, one a pulse between
+two edges, one of a single clock and one of 2 to 30 clocks. At each of these
+resets an input beat is at the port and the bench memory holds a read or a
+write that it has taken. After the access the block is configured and its
+traffic is checked against the model, with the end checks of every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - First access and checks
+   * - ``first_access_status``
+     - a read of STATUS, which must return 0x00000001 without PSLVERR.
+       Traffic on all sixteen streams follows
+   * - ``first_access_config``
+     - a write of 4096 to MIN_SIZE, which must end without PSLVERR and read
+       back as 4096. Before each reset in traffic MIN_SIZE is set to 3072,
+       so a lost write cannot read back the right value. The other
+       configuration registers are then written, MIN_SIZE is left alone, and
+       four random instances are cut by the block and the model with MIN_SIZE
+       4096. Their masks of 10 and 8 bits put most cuts soon after MIN_SIZE,
+       and the test fails unless the model cuts the same data into MATCH
+       chunks shorter than 4096 when MIN_SIZE is 2048
+
+Both tests passed on seeds 1 to 3 on both builds at commit 15d4c49. On the
+``sd_top`` RTL of release 1.0 both fail on seed 1 on both builds in the access
+after power-up, where STATUS reads 0x00000000 and the MIN_SIZE write ends
+with PSLVERR. A copy of the tests that makes each first access one cycle
+later passed there on seed 1 of the Rabin build.
 
 Index memory tests
 ------------------
 
 Most tests use a bench memory that answers in order with a fixed latency.
-Six top-level tests aim at the index and its memory port instead, and the
+Seven top-level tests aim at the index and its memory port instead, and the
 bench memory checks the master's side of the port in every test:
 
 * a read ID is presented again only after the RLAST of its read was
@@ -607,6 +646,21 @@ bench memory checks the master's side of the port in every test:
      - INDEX_BASE just below 2^48, so half of the home buckets wrap to the
        bottom of the address space and one sits at address 0, with results
        compared probe by probe with the model
+   * - ``mem_aw_with_w``
+     - a memory that raises AWREADY only in a cycle in which AWVALID and
+       WVALID are both high, and WREADY only for a burst whose AW it has
+       taken, as AXI4 lets a slave do. One instance of 2,100 random bytes on
+       stream 0 goes into an empty index with MIN_SIZE and AVG_SIZE 2048,
+       MAX_SIZE 4096 and both masks 0x00000000000F0000. Then eight streams
+       of random data go into four or eight home buckets, so buckets spill
+       and links are written, while the memory also stalls and reorders. A
+       master that holds W back until AWREADY hangs at its first insert,
+       and the watchdog fails the run after 100,000 cycles without progress.
+       The test also fails if no link was written
+
+``mem_aw_with_w`` passed on seeds 1 to 3 on both builds at commit 15d4c49.
+On the ``sd_top`` RTL of release 1.0 it fails on seed 1 on both builds,
+because the first insert never completes and the watchdog ends the run.
 
 Index and ingress edge tests
 ----------------------------
@@ -734,9 +788,10 @@ By default it runs seeds 2 to 20 (``SWEEP_SEEDS``) of these tests
 ``segmentation``, ``multi_stream``, ``collide``, ``max_match``,
 ``cut_edges``, ``aborts``, ``abort_edge``, ``reset_mid``, ``index_chain``,
 ``index_errors``, ``free_empty``, the twenty register, counter,
-interrupt, reset and abort tests, the six chunk boundary tests, the six index
+interrupt, reset and abort tests, the six chunk boundary tests, the seven index
 memory tests, the two TKEEP tests, the four reset aim tests other than
-``memory_w_ahead`` and the four index and ingress edge tests. The other
+``memory_w_ahead``, the two first access tests and the four index and ingress
+edge tests. The other
 top-level tests (``final_lengths``, ``second_pass`` and the performance tests)
 draw at random
 too and can be added to ``SWEEP_TESTS``. Each test runs on both builds

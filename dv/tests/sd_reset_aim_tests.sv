@@ -785,8 +785,7 @@ package sd_reset_aim_tests_pkg;
 
     // Traffic on every stream until an input beat is at the port while the
     // memory holds a read or write it has taken, then a reset of the given
-    // length.
-    // Returns in the last cycle the logic spends in reset.
+    // length. Returns in the last cycle the logic spends in reset.
     task reset_in_traffic(int round, int length);
       sd_axi_memory m = env.mem;
       longint start;
