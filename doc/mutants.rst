@@ -151,13 +151,16 @@ and 15 data mutants: nine each in index and staging, four in sha, three in
 ingress, two each in loop and record, and one in regs.
 
 The RTL changed after the draws in the block builder (the hold of a chunk's
-final block), the index engine (the read ID pool), the record unit (the
-locator RAM) and the register file (ABORT_FULL). Every drawn line still holds
-its old text, so no row has left the table and no row was drawn again.
-Eighteen rows moved and now carry the line they moved to: m03, m05 to m10,
-m12, m13, m16 to m21 and m25 to m27. The rows whose file changed after their
-last run (m03, m09, m12, m21 and m25) were run again on their own before the
-whole table.
+final block), the index engine (the read ID pool, the W order queue and the
+reset value of its idle bit), the record unit (the locator RAM) and the
+register file (ABORT_FULL). Every drawn line still holds its old text, so no
+row has left the table and no row was drawn again. Twenty-one rows moved and
+now carry the line they moved to: m02, m03, m05 to m14, m16 to m21 and m25 to
+m27. The rows whose file changed after their last run (m03, m09, m12, m21 and
+m25) were run again on their own before the whole table, and the rows of the
+index write port and the index top (m02, m05, m11, m14 and m27) were run again
+on their own after the change of the W order queue and the idle bit, and each
+is killed.
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +183,7 @@ whole table.
    * - m02
      - index
      - control
-     - ``sd_index_wr.v:225``
+     - ``sd_index_wr.v:223``
      - ``end else if (beat_q == BEAT_LOCATORS) begin``
      - ``end else if (!(beat_q == BEAT_LOCATORS)) begin``
      - ``unit-index``
@@ -236,7 +239,7 @@ whole table.
    * - m11
      - index
      - control
-     - ``sd_index_wr.v:222``
+     - ``sd_index_wr.v:220``
      - ``if (beat_q == BEAT_CONTROL) begin``
      - ``if (!(beat_q == BEAT_CONTROL)) begin``
      - ``unit-index``
@@ -257,7 +260,7 @@ whole table.
    * - m14
      - index
      - control
-     - ``sd_index_wr.v:118``
+     - ``sd_index_wr.v:116``
      - ``if (aw_load) begin``
      - ``if (!(aw_load)) begin``
      - ``unit-index``
