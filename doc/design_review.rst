@@ -4,8 +4,12 @@ Design review
 Each row below is a failing case worked through the plan of the block before
 design began (rows R1 to R13 and S1 to S7), or through the change of the index
 engine from one read ID per probe entry to 24 probe entries sharing a pool of
-16 read IDs (rows L1 to L7). The design carries the fix or the reason for
-none. The last column names the test or run that covers the
+16 read IDs (rows L1 to L7), or through the port budgets of the unit layouts
+(rows P1 to P4). The design carries the fix or the reason for none. The same
+review worked through two mends of the index engine, W beats presented while
+AWVALID waits for AWREADY and the idle bit reset to idle, and found no fault
+in them (their tests are ``mem_aw_with_w``, ``index_write_join``,
+``first_access_status`` and ``first_access_config``). The last column names the test or run that covers the
 case, and says so where none does yet.
 
 .. list-table::
@@ -322,3 +326,52 @@ case, and says so where none does yet.
        cycle, and checks that IDs are exclusive and routed to their owner. No
        counterexample was found.
      - make model (all pipeline runs with two probe entries and one read ID)
+   * - P1
+     - Every unit port had a minimum delay of 87 ps against a virtual clock
+       with 200 ps of latency at both corners. The Gear table write data is a
+       flop in ``sd_regs`` wired straight to the data pins of the table macros
+       in ``sd_loop``. The ``regs`` run held that output only to 113 ps after
+       the edge and the ``loop_gear`` run saw it at 287 ps against a macro
+       hold of about 50 ps, so neither run repaired a path that in the block
+       is a flop driving a macro pin.
+     - serious, wrong Gear table words and cut points
+     - Ports are timed against the clock at a flop of the unit (its own
+       insertion delay at each corner), with minimum delays of 0 on inputs and
+       outputs, so the two halves of a boundary path claim no delay that the
+       path does not have (Layout, section Constraints).
+     - ``make pnr`` runs ``regs`` and ``loop_gear`` at the new constraints
+       (commit e8443fa), both passing at WC and BC (Layout, section Results),
+       and every other run listed there with its constraints
+   * - P2
+     - The setup budget gives each side of a boundary 80% of the period. A
+       unit with a flop and 47 buffers to its output passes its run with
+       +71.1 ps at WC, a unit with an input and 47 buffers to a flop passes
+       with +143.9 ps, and the joined path misses by 833.5 ps. A path with
+       deep logic on both sides of a boundary thus passes both runs.
+     - serious as a gap in sign-off, no path of the block shown
+     - None in the unit runs. A sound budget (outputs within 20% of the
+       period of their clock, with matching input budgets where an output is
+       combinational) needs a budget per port and new runs of every unit.
+       ``make synth`` times the whole block flat, so its paths across unit
+       boundaries are held to the clock there, without wires.
+     - ``make synth`` (whole block, before placement), listed in the known
+       issues of the README
+   * - P3
+     - The hold margin across a boundary is the sender's clock-to-Q delay less
+       the receiver's hold time, about 22 ps at BC, when the receiver's
+       reference flop is its latest clock sink. A flop-to-flop path that
+       passes both runs with +29.0 and +11.3 ps misses by 2.6 ps once the
+       receiving unit's clock arrives 48.7 ps after the sender's.
+     - minor, no path of the block shown
+     - None in the unit runs, which cannot see the skew between the trees of
+       two units. An assembled block must keep that skew below the margin or
+       be timed for hold across the boundaries at BC.
+     - none, there is no layout of the assembled block (README, known issues)
+   * - P4
+     - The reset from the top's synchronizer flop to every other unit's
+       ``rst_n`` is timed in no run. It is not a port of the ``front``
+       harness, and ``make synth`` times data pins only.
+     - minor, no path of the block shown
+     - None. Each unit run times recovery and removal from its ``rst_n`` input
+       with the same port budgets as the data inputs.
+     - none (README, known issues)
