@@ -568,8 +568,12 @@ the first and reports DUPLICATE with the first one's locator, or the first one's
 error result. Which of two equal digests that arrive together is NEW is free. A
 digest is in flight until its last bucket read has returned with a hit, an
 error or the chain limit, or until the last write response of its insert or
-spill has returned. An equal digest that arrives after that makes its own
-lookup.
+spill has returned. An equal digest that reaches the index in the cycle the
+first one stops being in flight, or later, makes its own lookup. It counts in
+PROBES and not in MERGED, and it gets the result of its own lookup. After a
+WRITE_ERROR it is DUPLICATE with the failed write's locator if that entry
+reached memory and can be found, and otherwise the digest is inserted again
+under a new locator.
 
 Probes of different digests with the same home bucket run strictly in the
 order the digests reach the index. A later probe of a bucket reads it only after
