@@ -775,7 +775,10 @@ Counters
 
 Counters are 64 bits and count from reset. Reading the LO word returns bits 31:0
 and captures bits 63:32 into a holding register that a read of any HI word
-returns. Read LO first, then HI.
+returns. Read LO first, then HI. The record counters (CHUNKS, NEW, DUPLICATE,
+INDEX_ERRORS and ABORTS) count a record in the cycle after its eighth beat is
+transferred. A LO read whose access phase falls in the cycle of that beat or
+the cycle after therefore returns the count without the record.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -979,6 +982,17 @@ Where requests meet
    * - configuration write and CTRL.ENABLE
      - a configuration write is refused unless ENABLE is clear and the block is
        idle
+   * - configuration write in the access phase in which the block becomes
+       idle or busy
+     - decided by the STATUS.IDLE value that a read in that access phase
+       would return
+   * - CTRL write that clears ENABLE while an instance is open
+     - ``s_axis_tready`` is low from the cycle after the access phase, the
+       beat accepted in the access phase belongs to its instance, and the
+       instance goes on when ENABLE is set again
+   * - a counter increments in the access phase of a LO read of it
+     - the read returns the value before the increment, and the HI word it
+       captures belongs to that value
    * - IRQ event and a write-one-to-clear of the same bit in one cycle
      - the bit stays set
    * - records of different streams
