@@ -522,7 +522,8 @@ At the end of the chain a miss inserts:
   count 1 and no overflow, waits for that write's response, and then writes
   the new bucket's address into the control word of the old bucket. If the
   free list is empty, the probe waits (IRQ_STATUS.FREE_EMPTY), while other
-  probes continue, until software pushes a bucket.
+  probes continue, until software pushes a bucket. When several spills wait,
+  which of them takes the next bucket pushed is free.
 
 The locator of an insert is the value of LOCATOR_NEXT, which then counts up by
 one. A locator is used for exactly one insert attempt, and chunks merged with
@@ -885,7 +886,9 @@ A DMA engine cannot withdraw a beat it has presented, so an abort also puts the
 stream into the drop state (DROP register). Beats of the stream accepted from
 the abort cycle on are discarded, and not counted in BYTES_IN, until software
 writes the stream's bit to RELEASE. A beat accepted from the cycle after the
-RELEASE access phase on starts a new instance at offset 0.
+RELEASE access phase on starts a new instance at offset 0. The ABORT record
+leaves before every record of an instance started after the RELEASE, also when
+the RELEASE write directly follows the ABORT write.
 
 ABORT records outstanding
 ~~~~~~~~~~~~~~~~~~~~~~~~~
