@@ -754,7 +754,8 @@ PSLVERR is returned, and the write has no effect, for:
 
 STATUS.IDLE is set when no stream has an open instance and nothing is in
 flight anywhere in the block: no queued beat, no chunk being hashed, no probe or
-write in the index and no record waiting or being sent.
+write in the index and no record waiting or being sent. It is registered and
+lags these events by up to three cycles (Where requests meet).
 
 Range checks apply to the whole 32-bit value written, so 0x00020800 is refused
 by MIN_SIZE. In the other registers, bits that no field uses are ignored on a
@@ -967,6 +968,12 @@ Where requests meet
      - DROP changes three cycles after the write's access phase, so a read in
        the transfer right behind the write, with no idle cycle between, still
        returns the old bits, and a read one cycle later returns the new ones
+   * - ABORT write and a read of STATUS or a configuration write
+     - STATUS.IDLE clears three cycles after the ABORT write's access phase,
+       while its ABORT record waits, so a transfer right behind the write,
+       with no idle cycle between, still sees IDLE set and a configuration
+       write there is accepted. The ABORT record carries no configuration and
+       leaves unchanged.
    * - equal digests in flight
      - one memory probe, the others DUPLICATE with its locator, and which one
        is NEW is free
