@@ -755,7 +755,8 @@ PSLVERR is returned, and the write has no effect, for:
 STATUS.IDLE is set when no stream has an open instance and nothing is in
 flight anywhere in the block: no queued beat, no chunk being hashed, no probe or
 write in the index and no record waiting or being sent. It is registered and
-lags these events by up to three cycles (Where requests meet).
+follows these events a few cycles late, as Where requests meet gives for an
+ABORT write and for a configuration write.
 
 Range checks apply to the whole 32-bit value written, so 0x00020800 is refused
 by MIN_SIZE. In the other registers, bits that no field uses are ignored on a
