@@ -118,31 +118,34 @@ the mutant shares of every sd_top unit and the 27 killed delta planted faults.
 
 ## Release
 
-This is release 1.0. The RTL of `sd_top` is that of commit e7f0f2d. Later
-commits add the delta engine and two macro sizes for it in
+The RTL of `sd_top` is that of release 1.0 (commit e7f0f2d) with two mends.
+The index write port presents the W beats of a bucket write while AWVALID
+waits for AWREADY (commit 78ae947), and the index's idle bit resets to idle,
+so STATUS reads 0x00000001 and a configuration write is accepted in the first
+APB access after reset (commit f5d21bb). The ID register (0x000) still reads
+0x53441000 in the Rabin build and 0x53441001 in the Gear build. Other commits
+since the release add the delta engine and two macro sizes for it in
 `rtl/common/sd_ram_1p.v`, which no RAM of `sd_top` uses, and otherwise change
-only documents, verification and layout scripts. The ID register
-(0x000) reads 0x53441000 in the Rabin build and 0x53441001 in the Gear build.
-The release has every feature of the specification, and no test or run shows
-data corruption or a hang. Its sign-off is not complete: the layout runs and
-checks listed under Known issues were not made or missed their figures.
+only documents, verification and layout scripts. The block has every feature
+of the specification, and no test or run shows data corruption or a hang. Its
+sign-off is not complete: the layout runs and checks listed under Known
+issues were not made or missed their figures.
 
 ## Measured results
 
-Targets are the required figures of the block. Each figure names the make target that measured
-it and the commit it was measured at. The simulation figures are from seed 1. They differ
-from those measured at 5b59fb8 (0.756 bytes per cycle for one Gear stream
-there), although the RTL is the same, because the testbench changes since then
-alter the random stimulus of seed 1.
+Targets are the required figures of the block. Each figure names the make
+target that measured it and the commit it was measured at. The simulation
+figures are from seed 1 (`make perf` runs them all). The SHA-256 figure and
+coverage were measured on the release RTL, whose SHA-256 bank is unchanged.
 
 | Figure | Target | Rabin | Gear | Measured by | Commit |
 | --- | --- | --- | --- | --- | --- |
-| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.977 | 7.980 | `make top_rabin_perf16`, `make top_gear_perf16` | e42c230 |
-| single stream, bytes per cycle | at least 0.48 | 0.751 | 0.687 | `make top_rabin_perf1`, `make top_gear_perf1` | e42c230 |
-| latency, block with the last byte to the last beat of its record, first-bucket hits, 200-cycle memory, one stream, worst cycles | at most 600 | 492 | 492 | `make top_rabin_latency`, `make top_gear_latency` | e42c230 |
-| same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 377.9 | 495, 381.8 | `make top_rabin_latency_load`, `make top_gear_latency_load` | e42c230 |
-| mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.992) | 16.0 (15.996) | `make top_rabin_inflight`, `make top_gear_inflight` | e42c230 |
-| same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | e42c230 |
+| 16 streams, random data, 8 KiB average, bytes per cycle | at least 7.5 | 7.980 | 7.977 | `make top_rabin_perf16`, `make top_gear_perf16` | 22f3d44 |
+| single stream, bytes per cycle | at least 0.48 | 0.751 | 0.687 | `make top_rabin_perf1`, `make top_gear_perf1` | 22f3d44 |
+| latency, block with the last byte to the last beat of its record, first-bucket hits, 200-cycle memory, one stream, worst cycles | at most 600 | 492 | 492 | `make top_rabin_latency`, `make top_gear_latency` | 22f3d44 |
+| same, every chunk of sixteen streams at full input rate, worst and mean cycles | at most 600 | 492, 377.9 | 495, 381.8 | `make top_rabin_latency_load`, `make top_gear_latency_load` | 22f3d44 |
+| mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.994) | 16.0 (15.992) | `make top_rabin_inflight`, `make top_gear_inflight` | 22f3d44 |
+| same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | f5d21bb |
 | SHA-256 cycles per block, back to back in one slot | 130 (budget of the microarchitecture) | 130 (1.00 block per 130 cycles) | | `make unit-sha` | e42c230 |
 | line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.7% lines (521 of 528), 98.8% branches (744 of 753) | 100.0% lines (522 of 522), 99.1% branches (736 of 743) | `make coverage` | e42c230 |
 | same, all runs together | at least 90% | 100.0% lines (531 of 531), 99.6% branches (754 of 757) | | `make coverage` | e42c230 |
