@@ -1194,8 +1194,13 @@ time per lookup, divided over 16 write-back entries, stays below the read time
 per lookup divided over 16 IDs. With inserts into buckets that have room and
 writes as slow as reads, the two are about equal, and the eight spare probe
 entries absorb the difference. The all-miss test spills about one lookup in
-nine. A stream in which every lookup spills would hold each write-back entry
-for 600 cycles or more and keep reads near 8 (Design review, row L2). Eight
+nine. A load in which every lookup spills holds each write-back entry for
+600 cycles or more. With 700 tiny files that all spill from full home buckets
+at 300 cycles of memory latency, reads stay at 7.7 to 8.0 with one or four
+streams, where 15.2 to 15.7 write-back entries are busy, and at 7.0 with
+sixteen streams, where only 13.7 to 13.9 are and the supply of digests sets
+the figure (``make top_rabin_inflight_spill1``, ``..._spill4`` and
+``..._spill16``, and the same for the Gear build; Design review, row L2). Eight
 write-back entries were too few with all digests missing (Design review, row
 R13), so the block has 16.
 

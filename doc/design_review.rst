@@ -254,7 +254,9 @@ case, and says so where none does yet.
        condition are stated with the budget in Stord-CDC microarchitecture,
        section Budgets.
      - index unit bench test index_inflight_miss (all misses, one spill in
-       about nine lookups, writes as slow as reads, 16.000)
+       about nine lookups, writes as slow as reads, 16.000), and the
+       top-level tests inflight_spill1, inflight_spill4 and inflight_spill16
+       (697 of 700 lookups spill, 7.0 to 8.0 reads in flight, both builds)
    * - L3
      - The owner of an ID is read with the registered RID one cycle after the
        RLAST. When the ID was loaded again in the RLAST cycle, the last beat
