@@ -439,11 +439,13 @@ top-level test, and the seed sweep runs them too.
      - seven resets in heavy traffic, placed in a read burst or a write burst
        with both directions open, in a record held by back-pressure, in an APB
        setup or access phase, or with an input beat stalled. Each is a pulse
-       between two clock edges, exactly one clock or longer. A beat and a
-       register read come in the first cycle after it. Then the index is
-       cleared, four ABORT writes to one stream behind a stalled record port
-       show that the ABORT records outstanding restart from zero, and traffic
-       is checked end to end before the next reset.
+       between two clock edges, exactly one clock or longer. A write of
+       IRQ_ENABLE cut in either APB phase must end with PSLVERR, and
+       IRQ_ENABLE must then read 0. A beat and a register read come in the
+       first cycle after the reset. Then the index is cleared, four ABORT
+       writes to one stream behind a stalled record port show that the ABORT
+       records outstanding restart from zero, and traffic is checked end to
+       end before the next reset.
    * - ``apb_edges``
      - every access with each PPROT value, the fifteen partial strobes on
        every writable register, and transfers with no idle cycle between
@@ -508,15 +510,16 @@ After every reset the same checks follow:
        after a run, with a beat waiting at the input. The reset comes in the
        setup or access phase of a GEAR_DATA_LO or GEAR_DATA_HI write of a
        random entry, between the two, or between a FREE_PUSH_LO and its
-       FREE_PUSH_HI. A write set up in reset must end with PSLVERR. A write
-       whose access phase was cut may end either way, and GEAR_INDEX,
-       FREE_LEVEL and the held low words must show what it did. The first
-       table write after the reset is a GEAR_DATA_HI alone, so its entry
-       takes a low word of 0 (or that of a cut GEAR_DATA_LO write that was
-       accepted), and the model chunks the new traffic with that entry. Rabin build: the Gear window is unmapped, so the test aims at
-       the part of the load that both builds make, the setup and access
-       phases of FREE_PUSH_LO and FREE_PUSH_HI writes, the gap between them
-       and the access phase of a size, mask or index register write
+       FREE_PUSH_HI. A write cut in its setup or access phase must end with
+       PSLVERR and have no effect, so GEAR_INDEX and FREE_LEVEL read 0 and
+       the held FREE_PUSH_LO word is 0. The first table write after the reset
+       is a GEAR_DATA_HI alone, so its entry takes a low word of 0, and the
+       model chunks the new traffic with that entry. Rabin build: the Gear
+       window is unmapped, so the test aims at the part of the load that both
+       builds make, the setup and access phases of FREE_PUSH_LO and
+       FREE_PUSH_HI writes, the gap between them and the access phase of a
+       size, mask or index register write whose value differs from the reset
+       value
      - one at each of six points
    * - ``reset_write_gap``
      - an 8-beat bucket write whose AW has been taken and none of whose W

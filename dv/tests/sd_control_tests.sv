@@ -671,12 +671,17 @@ package sd_control_tests_pkg;
         env.sink.stall_percent = 0;
         watch.clear();
         watch.stray_watch = 1;
+        // The write cut in either phase must end with PSLVERR and leave
+        // IRQ_ENABLE at its reset value.
         if (apb_cut) begin
           while (env.apb.busy) @(posedge vif.clk);
+          if (!apb_error) fail($sformatf("round %0d: write cut by reset in its %s completed without PSLVERR", round,
+                                         cut == CUT_APB_SETUP ? "setup phase" : "access phase"));
           env.apb.read(SD_REG_IRQ_ENABLE, value, slverr);
           if (slverr) fail("PSLVERR on a read right after reset");
-          if (apb_error ? value != 0 : value != 7)
-            fail($sformatf("write cut by reset ended with PSLVERR %0d, IRQ_ENABLE reads %08h", apb_error, value));
+          if (value != 0)
+            fail($sformatf("round %0d: IRQ_ENABLE reads %08h after a write of 7 cut by reset, expected 0", round,
+                           value));
         end else begin
           env.apb.read(SD_REG_ID, value, slverr);
           if (slverr || value != (SD_ID_VALUE | 32'(env.gear_build)))

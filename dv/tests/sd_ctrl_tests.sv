@@ -1579,13 +1579,15 @@ package sd_ctrl_tests_pkg;
         leave_reset();
         env.source.hold[s] = 0;
 
-        // the interrupted write ends in the first cycle out of reset
+        // The interrupted write ends when PREADY rises after the release,
+        // with PSLVERR and IRQ_ENABLE still at its reset value.
         while (env.apb.busy) @(posedge vif.clk);
+        if (!apb_error)
+          fail($sformatf("round %0d: write cut by reset in its access phase completed without PSLVERR", round));
         env.apb.read(SD_REG_IRQ_ENABLE, value, slverr);
         if (slverr) fail("PSLVERR on a read right after reset");
-        if (apb_error ? value != 0 : value != 7)
-          fail($sformatf("write cut by reset ended with PSLVERR %0d, IRQ_ENABLE reads %08h", apb_error, value));
-        note($sformatf("the write cut by reset ended with PSLVERR %0d", apb_error));
+        if (value != 0)
+          fail($sformatf("round %0d: IRQ_ENABLE reads %08h after a write of 7 cut by reset, expected 0", round, value));
         env.apb.read(SD_REG_ID, value, slverr);
         if (slverr || value[31:8] != SD_ID_VALUE[31:8]) fail($sformatf("ID %08h after reset", value));
         check_first_beat(s, 150);

@@ -62,11 +62,6 @@ package sd_reset_aim_tests_pkg;
     // rising edges of clk since rst_n rose, -1 while it is low
     int              release_edges = -1;
 
-    // what the block must hold after the reset
-    bit       [31:0] held_gear;
-    bit       [31:0] held_free;
-    longint unsigned extra_free      [$];
-
     function new(sd_vif_t vif);
       super.new(vif);
     endfunction
@@ -167,18 +162,13 @@ package sd_reset_aim_tests_pkg;
     endtask
 
     // A FREE_PUSH_HI write of 0 pushes the held low word. With the word
-    // cleared by the reset that is address 0, which must be refused.
+    // cleared by the reset that is address 0, which must be refused. A cut
+    // FREE_PUSH_LO write that took effect would show here.
     task free_word_check(string when);
       bit slverr;
       bit [31:0] level;
       env.apb.write(SD_REG_FREE_PUSH_HI, 0, slverr);
-      if (held_free == 0) begin
-        if (!slverr) fail($sformatf("%s: FREE_PUSH_HI of 0 accepted, so the low word held before the reset was kept", when));
-      end else begin
-        if (slverr) fail($sformatf("%s: FREE_PUSH_HI of 0 refused with low word %08h written after the reset", when, held_free));
-        extra_free.push_back({32'h0, held_free});
-        shadow[SD_REG_FREE_LEVEL] = shadow[SD_REG_FREE_LEVEL] + 1;
-      end
+      if (!slverr) fail($sformatf("%s: FREE_PUSH_HI of 0 accepted, so the reset left a low word held", when));
       env.apb.read_ok(SD_REG_FREE_LEVEL, level);
       if (level != shadow[SD_REG_FREE_LEVEL])
         fail($sformatf("%s: FREE_LEVEL %0d, expected %0d", when, level, shadow[SD_REG_FREE_LEVEL]));
@@ -302,7 +292,6 @@ package sd_reset_aim_tests_pkg;
         end
         hits[aim]++;
         cut_op = -1;
-        extra_free.delete();
         aimed_reset(round, reset_length(lengths[round]), 0, {aim.name(), ", ", state});
 
         if (round % 2 == 0) c.randomize_index();
@@ -552,10 +541,12 @@ package sd_reset_aim_tests_pkg;
         AIM_FREE_LO_SETUP, AIM_FREE_LO_ACCESS: return find_op(SD_REG_FREE_PUSH_LO, push);
         AIM_FREE_BETWEEN, AIM_FREE_HI_SETUP, AIM_FREE_HI_ACCESS: return find_op(SD_REG_FREE_PUSH_HI, push);
         default: begin
-          foreach (load_ops[i])
-            if (load_ops[i].addr != SD_REG_GEAR_DATA_LO && load_ops[i].addr != SD_REG_GEAR_DATA_HI &&
-                load_ops[i].addr != SD_REG_FREE_PUSH_LO && load_ops[i].addr != SD_REG_FREE_PUSH_HI)
-              configs.push_back(i);
+          // only a value that differs from the reset value shows a lost refusal
+          foreach (load_ops[i]) begin
+            sd_reg_info r = find(load_ops[i].addr);
+            if (r != null && r.access == ACCESS_RW && load_ops[i].data != r.reset_value) configs.push_back(i);
+          end
+          if (configs.size() == 0) fail("no configuration write in the load differs from its reset value");
           return configs[$urandom % configs.size()];
         end
       endcase
@@ -571,41 +562,27 @@ package sd_reset_aim_tests_pkg;
       endcase
     endfunction
 
-    function bit setup_aim(sd_aim_e aim);
-      return aim == AIM_GEAR_LO_SETUP || aim == AIM_GEAR_HI_SETUP || aim == AIM_FREE_LO_SETUP ||
-             aim == AIM_FREE_HI_SETUP;
-    endfunction
-
-    // A write cut in its setup phase must be refused. One cut in its access
-    // phase may end either way, and what it did must show afterwards.
+    // A write cut by the reset, in its setup or its access phase, must end
+    // with PSLVERR once PREADY rises. That it had no effect shows in the
+    // register reads after the reset (GEAR_INDEX and FREE_LEVEL included),
+    // in the held FREE_PUSH_LO word and in the low word of the first table
+    // entry loaded after it.
     function void cut_outcome(int round);
       sd_load_op op;
-      sd_reg_info r;
-      held_gear = 0;
-      held_free = 0;
       if (cut_op < 0) return;
       op = load_ops[cut_op];
       note($sformatf("round %0d: write of %08h to %03h cut by the reset ended with PSLVERR %0d", round,
                      op.data, op.addr, cut_refused));
-      if (cut_refused) return;
-      r = find(op.addr);
-      case (op.addr)
-        SD_REG_GEAR_DATA_LO: held_gear = op.data;
-        SD_REG_GEAR_DATA_HI: shadow[SD_REG_GEAR_INDEX] = 1;
-        SD_REG_FREE_PUSH_LO: held_free = op.data;
-        SD_REG_FREE_PUSH_HI: begin
-          shadow[SD_REG_FREE_LEVEL] = 1;
-          extra_free.push_back({op.data[15:0], 32'h0});
-        end
-        default: if (r != null && r.access == ACCESS_RW) shadow[op.addr] = op.data;
-      endcase
+      if (!cut_refused)
+        fail($sformatf("round %0d: write of %08h to %03h cut by the reset completed without PSLVERR", round,
+                       op.data, op.addr));
     endfunction
 
     // Configuration after a reset in a load. The first table write is a
     // GEAR_DATA_HI with no GEAR_DATA_LO since the reset, so its entry takes
-    // the low word the reset left (0 unless a cut LO write was accepted),
-    // and the chunks after it show that word. The other 255 entries follow
-    // from the next index on, wrapping past 255.
+    // the low word 0 that the reset left, and a cut GEAR_DATA_LO write that
+    // took effect would change the chunks after it. The other 255 entries
+    // follow from the next index on, wrapping past 255.
     task configure_after_load(sd_cfg c);
       bit [31:0] value;
       longint unsigned word;
@@ -622,7 +599,7 @@ package sd_reset_aim_tests_pkg;
       if (env.gear_build) begin
         env.apb.read_ok(SD_REG_GEAR_INDEX, value);
         first = int'(value);
-        word = {$urandom, held_gear};
+        word = {$urandom, 32'h0};
         env.apb.write_ok(SD_REG_GEAR_DATA_HI, word[63:32]);
         env.gear_table[first] = word;
         sd_model_gear_write(first, word);
@@ -637,12 +614,7 @@ package sd_reset_aim_tests_pkg;
         expect_reg(SD_REG_GEAR_INDEX, 32'(first), "GEAR_INDEX after 256 table writes");
       end else env.apb.write_refused(SD_REG_GEAR_INDEX, 0);
 
-      // pushes accepted since the reset stay in the list ahead of the new ones
-      c.free_initial = SD_FREE_DEPTH - extra_free.size();
       env.setup_index();
-      foreach (extra_free[i]) sd_model_audit_allow(extra_free[i]);
-      env.free_pushes += extra_free.size();
-      c.free_initial = SD_FREE_DEPTH;
       env.apb.write_ok(SD_REG_IRQ_ENABLE, 32'h7);
       env.apb.write_ok(SD_REG_CTRL, 32'h1);
       env.apb.read_ok(SD_REG_STATUS, value);
@@ -718,12 +690,9 @@ package sd_reset_aim_tests_pkg;
         load_stop = 1;
         hits[aim]++;
         apb_cut = aim != AIM_GEAR_BETWEEN && aim != AIM_FREE_BETWEEN;
-        extra_free.delete();
         aimed_reset(round, reset_length(lengths[round]), apb_cut,
                     $sformatf("%s, write %0d of %0d (%03h)", aim.name(), target, load_ops.size(),
                               load_ops[target].addr));
-        if (setup_aim(aim) && cut_op >= 0 && !cut_refused)
-          fail($sformatf("round %0d: write set up in reset was accepted", round));
         if (apb_cut && cut_op != target)
           fail($sformatf("round %0d: the reset cut write %0d, aimed at %0d", round, cut_op, target));
 
