@@ -463,6 +463,22 @@ top-level test, and the seed sweep runs them too.
        the cycle in which a spill finds the free list empty, including a clear
        of another bit in that cycle, with ``irq`` dated against each event.
 
+The test ``abort_offset_two`` builds the ABORT record that stands for two or
+more instances, whose offset lies in the oldest of them (Stord-CDC interface
+specification, Abort and release). With MIN_SIZE and AVG_SIZE of 2048 and both
+masks 0, every chunk is cut at exactly 2048 bytes. One stream gets whole
+chunks and a tail of at least 96 bytes closed by TLAST, in some rounds one or
+two short closed instances (some of them empty), and then one beat of an open
+instance, all back to back. ABORT is written as soon as that beat is taken. A
+stream queues at most 8 beats and the input buffer holds 2, so by then the
+last cut has left the chunker and the TLAST beat is still queued. Round 0 is
+the example of the specification, 2,144 bytes, which must give one CHUNK
+record of 2048 bytes and then an ABORT record with count 2 and offset 2048.
+The seven other rounds have 1 to 5 chunks and up to two closed instances, so
+the count is 2 to 4 and the offset up to 10240. Every record is also checked
+against the model. The test passed on seeds 1 to 3 on both builds when it was
+added.
+
 Reset aim tests
 ---------------
 

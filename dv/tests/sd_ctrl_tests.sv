@@ -186,7 +186,8 @@ package sd_ctrl_tests_pkg;
       case (name)
         "regs", "counters", "irq", "reset_alone", "reset_first_cycle", "reset_ports",
             "abort_idle", "abort_twice", "abort_stalled", "abort_digest", "abort_two_instances",
-            "aborts16", "abort_full", "release_edge", "config_busy", "free_push_spill":
+            "abort_offset_two", "aborts16", "abort_full", "release_edge", "config_busy",
+            "free_push_spill":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -212,6 +213,7 @@ package sd_ctrl_tests_pkg;
         "abort_stalled":       abort_stalled();
         "abort_digest":        abort_digest();
         "abort_two_instances": abort_two_instances();
+        "abort_offset_two":    abort_offset_two();
         "aborts16":            aborts16();
         "abort_full":          abort_full();
         "release_edge":        release_edge();
@@ -1952,6 +1954,105 @@ package sd_ctrl_tests_pkg;
       end
       if (two_counts == 0) fail("no abort squashed two instances");
       send_random(s, $urandom_range(20000, 1), sd_seg_policy::random_policy());
+      env.finish();
+    endtask
+
+    // With MIN_SIZE and AVG_SIZE of 2048 and both masks 0, every chunk is cut
+    // at exactly 2048 bytes. One stream gets whole chunks and a tail of 12
+    // or more beats closed by TLAST, in some rounds a short closed instance,
+    // then one beat of an open instance, all back to back. The stream queues
+    // at most 8 beats and the input buffer 2, so when the open beat is taken
+    // the beat of the last cut has left the chunker and the TLAST beat is
+    // still queued. The ABORT written right then squashes every instance
+    // from the one with the tail on, and its offset lies in that instance.
+    task abort_offset_two();
+      sd_cfg c = new();
+      int max_sizes[3] = '{2048, 4096, 65536};
+      int rounds = 8;
+
+      c.min_size = 2048;
+      c.avg_size = 2048;
+      c.max_size = max_sizes[$urandom % 3];
+      c.mask_strict = 0;
+      c.mask_loose = 0;
+      c.randomize_index();
+      top.ordered_memory();
+      env.sink.ready_percent = 100;
+      env.source.idle_percent = 0;
+      env.sb.keep_log = 1;
+      top.bring_up(c);
+
+      for (int round = 0; round < rounds; round++) begin
+        int s = $urandom_range(15, 0);
+        int first = records_of(s);
+        int chunks;
+        int tail;
+        int closed[$];
+        int squashed;
+        longint offset;
+        byte unsigned data[];
+        sd_record marker;
+        string sizes;
+
+        // round 0 is the example of the specification
+        case (round)
+          0: begin
+            chunks = 1;
+            tail = 96;
+          end
+          1: begin
+            chunks = 3;
+            tail = $urandom_range(400, 96);
+          end
+          2: begin
+            chunks = 1;
+            tail = 96;
+            closed = '{$urandom_range(8, 1)};
+          end
+          3: begin
+            chunks = 2;
+            tail = $urandom_range(200, 96);
+            closed = '{0};
+          end
+          default: begin
+            chunks = $urandom_range(5, 1);
+            tail = $urandom_range(400, 96);
+            repeat ($urandom_range(2, 0)) closed.push_back($urandom_range(16, 0));
+          end
+        endcase
+        squashed = 2 + closed.size();
+        offset = 2048 * chunks;
+
+        top.fill_random(data, int'(offset) + tail);
+        env.source.send(s, top.make_instance(data, sd_seg_policy::full()));
+        foreach (closed[i]) send_random(s, closed[i], sd_seg_policy::full());
+        send_random(s, 8, sd_seg_policy::full(), 0);
+        wait_until_taken(s);
+        abort_and_release(s);
+        cycles(50);
+
+        sizes = "";
+        foreach (closed[i]) sizes = {sizes, $sformatf(" %0d", closed[i])};
+        note($sformatf("round %0d: stream %0d, %0d bytes in chunks of 2048 and %0d more closed by TLAST, %0d closed instances (bytes:%s) and one open beat",
+                       round, s, offset, tail, closed.size(), sizes));
+        if (records_of(s) - first != chunks + 1)
+          fail($sformatf("round %0d: %0d records on stream %0d, expected %0d chunks and an ABORT", round,
+                         records_of(s) - first, s, chunks));
+        for (int i = 0; i < chunks; i++) begin
+          sd_record r = env.sb.received[s][first+i];
+          if (r.kind != SD_KIND_CHUNK || r.offset != 2048 * i || r.length != 2048 || r.reason != SD_REASON_MATCH)
+            fail($sformatf("round %0d: record %0d is %s, expected a MATCH chunk of 2048 bytes at %0d", round, i,
+                           r.describe(), 2048 * i));
+        end
+        marker = env.sb.received[s][first+chunks];
+        if (marker.kind != SD_KIND_ABORT || marker.count != squashed || marker.offset != offset)
+          fail($sformatf("round %0d: last record %s, expected ABORT with count %0d and offset %0d", round,
+                         marker.describe(), squashed, offset));
+      end
+
+      // every stream used above starts again at offset 0
+      for (int s = 0; s < SD_NUM_STREAMS; s++)
+        if (records_of(s) > 0) send_random(s, $urandom_range(9000, 1), sd_seg_policy::random_policy());
       env.finish();
     endtask
 

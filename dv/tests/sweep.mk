@@ -5,7 +5,7 @@ SWEEP_SEEDS ?= $(shell seq 2 20)
 SWEEP_TESTS ?= single_random segmentation multi_stream collide max_match cut_edges aborts \
 	abort_edge reset_mid index_chain index_errors free_empty regs counters irq reset_alone \
 	reset_first_cycle reset_ports abort_idle abort_twice abort_stalled abort_digest \
-	abort_two_instances aborts16 abort_full release_edge config_busy free_push_spill \
+	abort_two_instances abort_offset_two aborts16 abort_full release_edge config_busy free_push_spill \
 	cut_phases flat_data size_limits byte_interleave record_stall cut_storm \
 	reset_storm abort_every irq_races apb_edges \
 	mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap mem_aw_with_w \

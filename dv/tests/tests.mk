@@ -11,7 +11,7 @@ TOP_TB_DEPS := $(TOP_TB_SRCS) $(wildcard dv/tb/*.svh) dv/model/sd_model_dpi.svh 
 TOP_TESTS := segmentation multi_stream single_random second_pass reset_mid final_lengths index_chain aborts \
 	cut_edges max_match free_empty index_errors collide abort_edge
 CTRL_TESTS := release_edge reset_ports counters free_push_spill reset_alone abort_digest reset_first_cycle \
-	abort_two_instances abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
+	abort_two_instances abort_offset_two abort_full config_busy aborts16 regs abort_idle irq abort_stalled abort_twice
 DATA_TESTS := cut_phases flat_data size_limits record_stall cut_storm byte_interleave
 CONTROL_TESTS := reset_storm abort_every irq_races apb_edges
 MEMORY_TESTS := mem_reorder mem_stall mem_merge_write mem_beat_errors mem_software_index mem_address_wrap \
