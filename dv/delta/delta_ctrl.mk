@@ -1,9 +1,9 @@
 # Register, reset, error and performance tests of sd_delta, on the bench of delta.mk
 
 # longest first, so a parallel run does not end on a long test
-DELTA_CTRL_TESTS := reset_random reset_mid epoch_wrap irq counters enable_mid reset_clearing target_too_long \
-	base_too_long delta_after_reset reset_first_cycle reset_apb reset_idle credits over_limit \
-	regs base_replaced empty_base_parts empty_target
+DELTA_CTRL_TESTS := reset_first_regs reset_random reset_mid epoch_wrap irq counters enable_mid reset_first_beat \
+	clearing_end_config reset_clearing target_too_long base_too_long delta_after_reset reset_first_cycle \
+	reset_apb reset_idle credits over_limit regs base_replaced empty_base_parts empty_target
 
 $(foreach test,$(DELTA_CTRL_TESTS),$(eval $(call DELTA_TEST_RULE,$(test))))
 $(foreach test,$(DELTA_COVER_TESTS),$(eval $(call DELTA_TEST_RULE,$(test))))

@@ -59,6 +59,7 @@ module sd_delta_tb_top;
   `include "sd_delta_data_tests.svh"
   `include "sd_delta_ctrl_tests.svh"
   `include "sd_delta_cover_tests.svh"
+  `include "sd_delta_first_access_tests.svh"
 
   // cycle watchdog
   longint max_cycles = 50000000;
@@ -67,7 +68,7 @@ module sd_delta_tb_top;
 
   initial begin
     string test;
-    bit found_data, found_ctrl, found_cover;
+    bit found_data, found_ctrl, found_cover, found_first;
     if (!$value$plusargs("TEST=%s", test)) test = "identical";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -98,7 +99,8 @@ module sd_delta_tb_top;
     run_data_test(test, found_data);
     if (!found_data) run_ctrl_test(test, found_ctrl);
     if (!found_data && !found_ctrl) run_cover_test(test, found_cover);
-    if (!found_data && !found_ctrl && !found_cover) fail({"unknown test ", test});
+    if (!found_data && !found_ctrl && !found_cover) run_first_access_test(test, found_first);
+    if (!found_data && !found_ctrl && !found_cover && !found_first) fail({"unknown test ", test});
     env.finish();
   end
 
