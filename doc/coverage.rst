@@ -1115,6 +1115,127 @@ give for its targets.
 On the plain bench ``literal_end_slow_sink`` runs 65,000 cycles and
 ``backward_slow_sink`` 112,000, in about 2 s each.
 
+First access after reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three control tests in ``dv/delta/tests/sd_delta_first_access_tests.svh``
+make an access on every port in the first cycle after the synchronized
+release. They count edges from the rise of ``rst_n``. The logic leaves reset
+at the second edge, which starts the first cycle, and ``pready`` must be low
+in that cycle and rise at the next edge. Each test asserts that its first APB
+transfer is set up in the first cycle, with ``pready`` low, and completes in
+its first access phase. ``rst_n`` rises 2 to 8 ns after an edge, so the count
+must not depend on the phase.
+
+The first release of each test is the power-up one, from Verilator's random
+initial state. The later resets are of two kinds. At an idle reset the
+registers hold values other than their reset values, the counters and
+IRQ_STATUS are not zero and nothing is in flight. A busy reset adds a record
+with 1 to 7 beats taken and a delta job whose delta has sent two beats and is
+held. Its target ends in 16,000 random bytes, so the match unit still holds
+the job. A test fails when none of its busy resets has a part open at the
+input, and in the runs below every busy reset had one. After every reset
+both sinks are ready from the first cycle, and no delta or record beat may
+leave before new input is accepted. Each round ends with jobs checked against
+the model and a check of the counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``reset_first_regs``
+     - At power-up a STATUS read in the first access returns CLEARING (2),
+       and every register read back to back after it returns its reset
+       value. Then, after one idle and one busy reset for each, the first
+       access reads one of the 25 register words or writes one register.
+       The expected reset values are typed in from the register map. Writes
+       to ANCHOR_MASK and DELTA_LIMIT get PSLVERR and leave the reset value,
+       writes to CTRL, IRQ_ENABLE and IRQ_STATUS complete and take effect,
+       and a write to ID gets PSLVERR. STATUS still reads CLEARING after
+       each write.
+   * - ``reset_first_beat``
+     - The first beat of a delta job waits at the input from the first
+       cycle. CTRL.ENABLE is set either in the first access, which must
+       complete without PSLVERR, or after the clear. STATUS is read in every
+       odd cycle after the first in some rounds and in every even cycle in
+       others. ``s_axis_tready`` must stay low in every cycle in which STATUS
+       reads CLEARING and up to the end of the access phase of the ENABLE
+       write. The job's record and delta are checked against the model.
+   * - ``clearing_end_config``
+     - Finds the first cycle in which STATUS reads IDLE, from reads in the
+       odd cycles after power-up and in the even cycles after a busy reset.
+       The two runs must agree, and the cycle must be at least 256 cycles
+       after the release. A configuration write whose access phase is that
+       cycle must then take effect, and one a cycle earlier must get PSLVERR
+       and have no effect. This is done for ANCHOR_MASK and DELTA_LIMIT after
+       idle and busy resets and checked by a read back and by jobs that the
+       model runs with the configuration in force. With CTRL.ENABLE set in
+       the first access, the write in that cycle gets PSLVERR.
+
+We ran the three tests on seeds 1 to 3 (``make delta_reset_first_regs`` and
+the others, with ``DELTA_SEED``). On every seed STATUS reads CLEARING up to
+cycle 256 and IDLE from cycle 257, counting the first cycle after the release
+as cycle 0. ``reset_first_regs`` (390,000 cycles, about 4 s) and
+``clearing_end_config`` (73,000 cycles, about 1 s) pass.
+
+``reset_first_beat`` fails on all three seeds and is in the known-failures
+list. In the two rounds that set CTRL.ENABLE in the first access and read
+STATUS in the even cycles, ``s_axis_tready`` rises in cycle 256, in which
+STATUS still reads CLEARING, and the waiting beat is accepted there. The
+specification keeps ``s_axis_tready`` low until CLEARING clears. The rounds
+that read STATUS in the odd cycles cannot see this, because they read
+CLEARING in cycle 255 and IDLE in cycle 257. The records and deltas of every
+round match the model.
+
+Before the tests were committed, we checked that they can fail. Faults were
+forced on the outputs in a scratch copy of the testbench top, which is not
+part of the repository, one at a time and on seed 1. ``reset_first_beat``
+fails on the design anyway, so for it the table says whether it reported an
+error of the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Fault
+     - ``reset_first_regs``
+     - ``reset_first_beat``
+     - ``clearing_end_config``
+   * - ``pready`` a cycle late after the release
+     - fails
+     - fails
+     - fails
+   * - ``pready`` high in the first cycle
+     - fails
+     - fails
+     - fails
+   * - PRDATA 0 in the first access phase
+     - fails
+     - fails
+     - fails
+   * - PSLVERR set on a write in the first access phase
+     - fails
+     - fails
+     - fails
+   * - PSLVERR cleared on a write in the first access phase
+     - fails
+     - no error (no refused write there)
+     - fails
+   * - a result beat in the first cycle
+     - fails
+     - fails
+     - fails
+   * - PSLVERR on a write in cycle 257
+     - passes (no write there)
+     - no error (no write there)
+     - fails
+   * - STATUS reads IDLE in cycle 255
+     - passes
+     - no error
+     - fails
+
 Exclusions
 ~~~~~~~~~~
 
@@ -1285,7 +1406,7 @@ feed and ready draws.
 
 By default the sweep runs seeds 2 to 20 (``DELTA_SWEEP_SEEDS``) of every
 delta test in ``make test`` that depends on the seed (``DELTA_SWEEP_TESTS``).
-These are the 49 top-level tests (23 data tests, 19 control tests, the four
+These are the 52 top-level tests (23 data tests, 22 control tests, the four
 performance tests and the three cover tests) and the 25 runs of the match
 unit bench (its eight tests at the three rates, and ``match_rate``). A test
 has the name of its verdict in ``make test``, for example ``delta_soak`` or
