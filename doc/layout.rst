@@ -500,6 +500,116 @@ It takes hours and is not part of CI.
 Results
 -------
 
+The runs in the first table use the constraints of section Constraints. At
+commit e8443fa every unit in them has the RTL of release 1.0 (e7f0f2d). At
+d004fcf and 22f3d44 the index write port carries its mend of commit 78ae947,
+which only ``index_wr_harness`` contains, and the index's idle bit resets to
+idle (f5d21bb), which is in no run. ``index_wr_harness`` therefore has 499
+cells more than at the release. The figures are those printed by
+``syn/pnr/check.py``, slack is in picoseconds and includes recovery and
+removal, and the minutes are the step times of the flow added up, on a
+machine of 8 cores shared with simulations and a second layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 9 8 8 8 8 8 5 7 7 19
+
+   * - Run
+     - Commit
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Minutes
+     - Result
+   * - ``regs``
+     - e8443fa
+     - 7,436
+     - 542.9
+     - 4.7
+     - 827.3
+     - 1.6
+     - 0
+     - 0
+     - 12
+     - pass
+   * - ``loop_gear``
+     - e8443fa
+     - 10,026
+     - 66.4
+     - 50.8
+     - 776.9
+     - 22.9
+     - 0
+     - 0
+     - 39
+     - pass, 25 ps hold margin
+   * - ``index_probe``
+     - e8443fa
+     - 1,921
+     - 769.7
+     - 13.7
+     - 918.9
+     - 8.4
+     - 0
+     - 0
+     - 8
+     - pass
+   * - ``index_wb``
+     - e8443fa
+     - 1,472
+     - 805.1
+     - 16.3
+     - 980.4
+     - 7.3
+     - 0
+     - 0
+     - 9
+     - pass
+   * - ``index_free``
+     - e8443fa
+     - 7,378
+     - 721.0
+     - 26.1
+     - 1077.4
+     - 10.4
+     - 0
+     - 0
+     - 14
+     - pass
+   * - ``index_wr_harness``
+     - d004fcf
+     - 17,704
+     - 344.7
+     - 12.3
+     - 759.0
+     - 4.4
+     - 0
+     - 0
+     - 37
+     - pass
+   * - ``front``
+     - 22f3d44
+     - 25,725
+     - 19.9
+     - 61.9
+     - 738.0
+     - 8.8
+     - 0
+     - 0
+     - 43
+     - pass, 25 ps hold margin
+
+A run that is not in this table has not been made at the current constraints
+(section Not run). Its figures in the table of earlier runs below do not
+sign off hold at the unit boundaries.
+
+Runs with the earlier constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The RTL of release 1.0 is that of commit e7f0f2d, and the runs of that commit
 were made on a clone of it. Commits 930ab54 and 1587913 have the same RTL and
 differ from e7f0f2d in documents, verification scripts and ``syn/pnr``. The loop runs are from commit 4268c66, whose loop
