@@ -1180,20 +1180,17 @@ cycle 256 and IDLE from cycle 257, counting the first cycle after the release
 as cycle 0. ``reset_first_regs`` (390,000 cycles, about 4 s) and
 ``clearing_end_config`` (73,000 cycles, about 1 s) pass.
 
-``reset_first_beat`` fails on all three seeds and is in the known-failures
-list. In the two rounds that set CTRL.ENABLE in the first access and read
-STATUS in the even cycles, ``s_axis_tready`` rises in cycle 256, in which
-STATUS still reads CLEARING, and the waiting beat is accepted there. The
-specification keeps ``s_axis_tready`` low until CLEARING clears. The rounds
-that read STATUS in the odd cycles cannot see this, because they read
-CLEARING in cycle 255 and IDLE in cycle 257. The records and deltas of every
-round match the model.
+``reset_first_beat`` passes on the same seeds. The input port opens in cycle
+257, the first cycle in which STATUS reads IDLE, so no beat is accepted while
+STATUS reads CLEARING. In the rounds that set CTRL.ENABLE in the first access
+and read STATUS in the even cycles, the waiting beat is accepted in cycle 257,
+and the records and deltas of every round match the model.
 
 Before the tests were committed, we checked that they can fail. Faults were
 forced on the outputs in a scratch copy of the testbench top, which is not
-part of the repository, one at a time and on seed 1. ``reset_first_beat``
-fails on the design anyway, so for it the table says whether it reported an
-error of the fault.
+part of the repository, one at a time and on seed 1. The table was made while
+``reset_first_beat`` still failed on the design, so for it the table says
+whether it reported an error of the fault.
 
 .. list-table::
    :header-rows: 1

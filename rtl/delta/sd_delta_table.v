@@ -308,8 +308,20 @@ module sd_delta_table (
       {{(LEVEL_W - 1) {1'b0}}, s2_end};
   wire q_room = q_level_q + s1_claim + s2_claim <= LEVEL_ROOM;
 
+  // The input port opens a cycle after the clear ends, together with the
+  // registered STATUS, so no beat is taken while STATUS still reads CLEARING.
+  reg clear_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_done_q <= 1'b0;
+    end else begin
+      clear_done_q <= !clearing_q;
+    end
+  end
+
   assign tbl_ready = !clearing_q && (q_room || !anc_delta);
-  assign tbl_clear_done = !clearing_q;
+  assign tbl_clear_done = clear_done_q;
   assign tbl_clearing = clearing_q;
   assign tbl_idle = !clearing_q && !tbl_cand_valid && !s1_clear_q && !s1_insert_q &&
       !s1_delta_q && !s2_delta_q;

@@ -109,6 +109,7 @@ module sd_fv_delta_table (
   reg [7:0] target_tag_q;
   reg [1:0] ends_owed_q;
   reg [8:0] since_reset_q;
+  reg was_clearing_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +120,9 @@ module sd_fv_delta_table (
       target_tag_q  <= 8'd0;
       ends_owed_q   <= 2'd0;
       since_reset_q <= 9'd0;
+      was_clearing_q <= 1'b1;
     end else begin
+      was_clearing_q <= tbl_clearing;
       if (take) begin
         in_part_q    <= !anc_last;
         part_base_q  <= anc_base;
@@ -314,7 +317,7 @@ module sd_fv_delta_table (
     if (live) begin
       // clear after reset, exactly 256 cycles, with the port held
       assert (tbl_clearing == (since_reset_q != 9'd256));
-      assert (tbl_clear_done == !tbl_clearing);
+      assert (tbl_clear_done == !was_clearing_q);
       if (tbl_clearing) assert (!tbl_ready && !tbl_cand_valid);
 
       // candidates hold until taken, with the tag of the current target

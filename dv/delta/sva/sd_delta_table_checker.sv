@@ -98,8 +98,15 @@ module sd_delta_table_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       tbl_clearing
   ) |-> clear_cycles_q == SD_DELTA_TABLE_WORDS);
+  // the input port opens in the cycle after the clear
+  logic was_clearing_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) was_clearing_q <= 1'b1;
+    else was_clearing_q <= tbl_clearing;
+  end
+
   a_clear_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_clear_done == !tbl_clearing);
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_clear_done == !was_clearing_q);
   a_clear_before_use :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tbl_clearing |-> !tbl_ready && !anc_take && !s1_clear_q && !s1_insert_q &&
