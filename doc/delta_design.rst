@@ -103,7 +103,9 @@ with a beat that has ``ing_last`` set, with a count of 0 when nothing is left.
 a record is transferred. Ingress starts with four credits, takes one with the
 first beat of every target part and holds ``s_axis_tready`` low there while it
 has none. ``tbl_clear_done`` (table to ingress) is low from reset until the
-table has been cleared, and ``s_axis_tready`` is low while it is.
+cycle after the table has been cleared, and ``s_axis_tready`` is low while it
+is. The extra cycle matches the registered STATUS, which reads CLEARING up to
+that cycle.
 
 .. list-table:: Anchor to sketch, table and store (valid and ready)
    :header-rows: 1
