@@ -185,33 +185,28 @@ cells and flops per unit (`make synth-units`).
 | Gear | e7f0f2d | +183.7 ps | 456,803 | 75,821 | 27 |
 
 `make pnr` lays the block out unit by unit with the partition and constraints
-of Layout and checks every run at the WC and BC corners. Slack is in
-picoseconds. A run at 4268c66 is listed where the RTL it contains is the same
-at e7f0f2d. Runs made from a later checkout name it in parentheses; its `sd_top` RTL
-is that of e7f0f2d. Minutes are the step times of the flow added up, on a
-machine shared with other builds.
+of Layout and checks every run at the WC and BC corners. Every unit port is
+timed against the clock as it arrives at a flop of the unit, with minimum
+delays of 0 on both sides of a boundary, so the two runs of a boundary path
+claim no hold delay that the path does not have (Layout, section
+Constraints). The runs below use these constraints. At e8443fa their units
+have the RTL of release 1.0, and at d004fcf and 22f3d44 the mended index write
+port, which only `index_wr_harness` contains. Slack is in picoseconds, and
+minutes are the step times of the flow added up, on a machine shared with
+simulations and a second layout.
 
-| Run | RTL at | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Result |
+| Run | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `loop_rabin` | 4268c66, unchanged since | 8,597 | 294.1 | 57.1 | 772.8 | 27.6 | 0 | 0 | 84 | pass |
-| `loop_gear` | e7f0f2d (ad64a21) | 10,026 | 230.0 | 58.9 | 779.4 | 21.3 | 0 | 0 | 163 | pass (third attempt, 25 ps hold margin) |
-| `loop_gear` | 4268c66, unchanged since | 10,026 | 234.3 | 43.3 | 774.9 | -1.6 | 0 | 0 | 99 | fail, BC hold (second attempt, no margin) |
-| `index_free` | e7f0f2d | 7,378 | 701.1 | 89.4 | 968.7 | 14.5 | 0 | 0 | 27 | pass |
-| `index_probe` | e7f0f2d | 1,921 | 768.5 | 87.0 | 917.7 | 8.7 | 0 | 0 | 9 | pass |
-| `index_wb` | e7f0f2d | 1,472 | 774.9 | 80.8 | 978.6 | 8.2 | 0 | 0 | 8 | pass |
-| `regs` | e7f0f2d | 7,436 | 550.3 | 84.0 | 817.7 | 24.8 | 0 | 0 | 29 | pass |
-| `front` | e7f0f2d (930ab54) | 25,725 | 224.6 | 47.7 | 771.6 | -2.1 | 0 | 0 | 141 | fail, BC hold (third attempt, no margin) |
-| `sha_bank`, 1 engine and 2 slots | e7f0f2d (ad64a21) | 20,963 | 593.6 | 89.7 | 968.3 | 36.5 | 0 | 0 | 162 | pass |
-| `sha_bank`, 2 engines and 4 slots | e7f0f2d (930ab54) | 40,522 | | | | | | | | stopped in detailed routing at 14.1 GB |
-| `index_post_harness` | e7f0f2d (1587913) | 13,111 | 194.5 | 50.6 | 932.7 | 23.6 | 0 | 0 | 65 | pass |
-| `record`, 8 tags | e7f0f2d (4683ab8) | 26,699 | 721.2 | 65.5 | 993.0 | 37.7 | 0 | 0 | 75 | pass |
-| `index_wr_harness` | e7f0f2d (2f16bdf) | 17,205 | 309.2 | 49.3 | 699.5 | 15.9 | 0 | 0 | 113 | pass |
-| `front`, 25 ps hold margin | e7f0f2d (0bfeee4) | 25,725 | 223.2 | 64.1 | 768.8 | 15.8 | 0 | 0 | 114 | pass (fourth attempt) |
-| `staging`, 8 tags, 2 slots, builder stand-in | e7f0f2d (0bfeee4, 2f16bdf) | 33,924 | | | | | | | | fail after two attempts: legalization over the ring macros, then with a 100 um move limit stopped at 40% of the first detailed routing pass, 2,439 violations open at 18.3 GB (Layout, Results) |
-| `index_rd_harness` | e7f0f2d (4683ab8) | 21,727 | 233.7 | 50.6 | 681.2 | 21.9 | 0 | 0 | 122 | pass (started again, the first start from 2f16bdf was cut off) |
-| `builder`, 40% utilization, density 0.5 | e7f0f2d (4683ab8) | 32,384 | | | | | | | | stopped in the second detailed routing pass at 9.9 GB, 9,801 violations after the first, machine out of memory (first attempt) |
-| `builder`, 25% utilization, density 0.35 | e7f0f2d (6c9b153) | 32,384 | 95.7 | 46.4 | 745.2 | 16.7 | 0 | 0 | 74 | pass (second attempt) |
-| `index_match_harness` | e7f0f2d | 30,954 | | | | | | | | not run, no run place free (Layout, Not run) |
+| `regs` | e8443fa | 7,436 | 542.9 | 4.7 | 827.3 | 1.6 | 0 | 0 | 12 | pass |
+| `loop_gear` | e8443fa | 10,026 | 66.4 | 50.8 | 776.9 | 22.9 | 0 | 0 | 39 | pass, 25 ps hold margin |
+| `index_probe` | e8443fa | 1,921 | 769.7 | 13.7 | 918.9 | 8.4 | 0 | 0 | 8 | pass |
+| `index_wb` | e8443fa | 1,472 | 805.1 | 16.3 | 980.4 | 7.3 | 0 | 0 | 9 | pass |
+| `index_free` | e8443fa | 7,378 | 721.0 | 26.1 | 1077.4 | 10.4 | 0 | 0 | 14 | pass |
+| `index_wr_harness` | d004fcf | 17,704 | 344.7 | 12.3 | 759.0 | 4.4 | 0 | 0 | 37 | pass |
+| `front` | 22f3d44 | 25,725 | 19.9 | 61.9 | 738.0 | 8.8 | 0 | 0 | 43 | pass, 25 ps hold margin |
+
+Runs made with the earlier port budgets, which do not sign off hold at the
+unit boundaries, are kept with their figures in Layout, section Results.
 
 `make netlist` checks the synthesized netlists. Started from X in Icarus with
 the platform's cell models, each build's whole netlist leaves reset with every
@@ -317,25 +312,40 @@ ready.
   write-back does (`make top_rabin_inflight_spill16`,
   `make top_rabin_inflight_spill4`, `make top_rabin_inflight_spill1` and the
   same for `top_gear_`, seed 1; Design review, row L2).
-- Layout is incomplete. At the release sources the run `index_match_harness`
-  (30,954 cells) has not been made, and `staging` is a miss after two
-  attempts (Layout, sections Results and Not run). In its first attempt
+- Layout is incomplete. At the current port budgets (Layout, section
+  Constraints) the runs in Sign-off runs pass. The runs `loop_rabin`,
+  `sha_bank`, `record`, `index_post_harness`, `index_rd_harness` and
+  `builder` have not been made at these budgets. They passed with the earlier
+  budgets, which do not sign off hold at the unit boundaries (Layout, section
+  Results), and `loop_rabin` and `index_post_harness` also with an earlier
+  form of the sign-off script, without `check_setup`.
+  `index_match_harness` (30,954 cells) has never been laid out, and `staging`
+  is a miss after two attempts with the earlier budgets. In its first attempt
   legalization failed over the wall of ring macros. In its second, with a
   move limit of 100 um, the router held 18.3 GB with 2,439 violations open at
   40% of the first pass and was stopped, because it would have run the
   machine out of memory beside a second layout. At most two runs fit on the
-  shared machine at a time. `sha_bank` is laid out at one engine and its two
-  slots (20,963 cells), the piece that the bank repeats, because at two
-  engines and four slots it did not finish detailed routing at 14.1 GB. The
-  `staging` run holds the rings, dispatch and the tag pool with a stand-in for
-  the block builder (33,924 cells), and the builder has a run of its own,
-  which passes at 25% utilization and a placement density of 0.35. The
+  machine at a time. `sha_bank` is laid out at one engine and its two slots
+  (20,963 cells), the piece that the bank repeats, because at two engines and
+  four slots it did not finish detailed routing at 14.1 GB. The `staging` run
+  holds the rings, dispatch and the tag pool with a stand-in for the block
+  builder (33,924 cells), and the builder has a run of its own. The
   `sd_index` and `sd_top` glue is laid out only within the whole block.
-- The runs `loop_rabin`, `index_free`, `index_probe`, `index_wb`, `regs` and
-  `index_post_harness` were signed off with an earlier form of the sign-off
-  script, which counted only signal nets as unrouted and did not run
-  OpenSTA's `check_setup`. Their run folders were not kept, so those two
-  checks are not part of their pass (Layout, Flow settings).
+- The unit runs sign off hold at a boundary only up to the skew between the
+  clock trees of the two units, which no unit run can see. The margin is the
+  sender's clock-to-Q delay less the receiver's hold time, about 22 ps at BC
+  (Design review, row P3). There is no layout of the assembled block, so
+  hold across unit boundaries at BC is not timed there.
+- The setup budget of the unit runs gives each side of a boundary 80% of the
+  period, so a path with deep logic on both sides of a boundary passes both
+  runs and fails in the block (Design review, row P2). No run checks for such
+  paths. `make synth` times the whole block flat, across unit boundaries, but
+  before placement and without wires.
+- The reset from the top's synchronizer flop to the other units is timed in
+  no run, because it is not a port of the `front` harness and `make synth`
+  times data pins only (Design review, row P4).
+- `make synth`, `make synth-units` and `make netlist` have not been run on the
+  mended index write port. Their figures are those of the release RTL.
 - The block builder is 32,384 cells with only 2,687 flops and no per-slot
   block buffer. Each of its 16 slots looks up its stream's staged byte pointer
   and final sequence from all 16 streams every cycle, which takes 8,881 cells,
@@ -439,6 +449,24 @@ ready.
   simulation. The proofs `delta_counter` and `delta_snapshot` (Formal proofs,
   section Delta engine) show the carry and the LO-read capture of the high
   word for any count.
+- `reset_storm` fails in the Rabin build on seed 3 (not a CI seed). Its
+  second round never reaches its aim of a reset inside a write burst while a
+  read is open, within the test's limit of 200,000 cycles, although every
+  record of the round matches the model. The aim became rarer when the index
+  write port began to present W beats while AWVALID waits, because the bursts
+  now leave sooner. The test passes on that seed with the release RTL.
+- The tests `mem_aw_with_w`, `first_access_status`, `first_access_config`,
+  `abort_offset_two` and the three `inflight_spill` tests have run on seeds 1
+  to 3 only, and the delta engine's `reset_first_regs`, `reset_first_beat`
+  and `clearing_end_config` on seeds 1 to 3 only. In the first-access tests
+  every reset in traffic fell with a read open and no write open, so a reset
+  with a write in flight before the first access was never reached.
+- The `inflight_spill` tests see only the ports, so they report reads and
+  writes in flight but not how often a digest waited for its read.
+- Delta engine: its older tests take the register offsets and reset values
+  from the include `rtl/include/sd_delta_regs.vh`, so a wrong constant there
+  would pass them. The first-access tests type the values in from the
+  register map.
 - The CI time has not been measured on an idle machine. At 2b81833 `.ci/run`
   took 6,867 s beside two layout runs and other builds at a load of 11 to 18
   on 8 cores (test 1,742 s, formal 134 s, coverage 1,607 s, mutants 693 s,
