@@ -452,9 +452,9 @@ ready.
 - `reset_storm` fails in the Rabin build on seed 3 (not a CI seed). Its
   second round never reaches its aim of a reset inside a write burst while a
   read is open, within the test's limit of 200,000 cycles, although every
-  record of the round matches the model. The aim became rarer when the index
-  write port began to present W beats while AWVALID waits, because the bursts
-  now leave sooner. The test passes on that seed with the release RTL.
+  record of the round matches the model. The test passes on that seed with
+  the release RTL, so the mend of the index write port moved its timing. Why
+  the aim is missed has not been looked into.
 - The tests `mem_aw_with_w`, `first_access_status`, `first_access_config`,
   `abort_offset_two` and the three `inflight_spill` tests have run on seeds 1
   to 3 only, and the delta engine's `reset_first_regs`, `reset_first_beat`
