@@ -549,7 +549,8 @@ proof covers every word and every age of an entry.
    * - ``delta_table``
      - ``sd_delta_table``
      - the table clear takes exactly 256 cycles with ``tbl_ready`` and the
-       queue held, a target anchor hits exactly when the current base wrote
+       queue held, ``tbl_clear_done`` rises in the cycle after it, a target
+       anchor hits exactly when the current base wrote
        its entry last with the same check field, and its candidate leaves in
        its turn with p, q, window and tag and never after the target's end
        entry, one end entry per delta target with the target length,
