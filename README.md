@@ -105,7 +105,7 @@ Logs go to `build/logs` and verdicts to `build/results` (`BUILD=<dir>` moves
 the whole build), and `dv/bin/summary.sh` counts the verdicts there. A second
 run compiles only what changed and runs every test again.
 
-`make test` runs 258 tests, 75 of them the delta engine's. Run it in parallel
+`make test` runs 276 tests, 78 of them the delta engine's. Run it in parallel
 with `make -j4 JOBS=2 test`, where `JOBS` is the compile jobs of each Verilator
 build (every core by default). At commit 5b59fb8, with 129 tests, that took 44
 minutes on an 8-core machine shared at a load of about 20, of which each sd_top
