@@ -135,8 +135,8 @@ issues were not made or missed their figures.
 
 Targets are the required figures of the block. Each figure names the make
 target that measured it and the commit it was measured at. The simulation
-figures are from seed 1 (`make perf` runs them all). The SHA-256 figure and
-coverage were measured on the release RTL, whose SHA-256 bank is unchanged.
+figures are from seed 1 (`make perf` runs them all). The SHA-256 figure was
+measured on the release RTL, whose SHA-256 bank is unchanged.
 
 | Figure | Target | Rabin | Gear | Measured by | Commit |
 | --- | --- | --- | --- | --- | --- |
@@ -147,8 +147,8 @@ coverage were measured on the release RTL, whose SHA-256 bank is unchanged.
 | mean bucket reads in flight while a digest waits for its read, 300-cycle memory, chains and misses | 16 | 16.0 (15.994) | 16.0 (15.992) | `make top_rabin_inflight`, `make top_gear_inflight` | 22f3d44 |
 | same, index alone, all misses and half hits | 16 | 16.0 (16.000), 16.0 (16.000) | | `make unit-index` (tests `index_inflight_miss`, `index_inflight`) | f5d21bb |
 | SHA-256 cycles per block, back to back in one slot | 130 (budget of the microarchitecture) | 130 (1.00 block per 130 cycles) | | `make unit-sha` | e42c230 |
-| line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.7% lines (521 of 528), 98.8% branches (744 of 753) | 100.0% lines (522 of 522), 99.1% branches (736 of 743) | `make coverage` | e42c230 |
-| same, all runs together | at least 90% | 100.0% lines (531 of 531), 99.6% branches (754 of 757) | | `make coverage` | e42c230 |
+| line and branch coverage of `rtl/`, each build's own tests | at least 90% | 98.9% lines (522 of 528), 99.1% branches (746 of 753) | 100.0% lines (522 of 522), 99.2% branches (737 of 743) | `make coverage` | e1ca173 |
+| same, all runs together | at least 90% | 100.0% lines (531 of 531), 99.6% branches (754 of 757) | | `make coverage` | e1ca173 |
 
 Throughput counts kept input bytes over a steady window of 200,000 cycles
 with every record checked. A bucket read counts from the cycle its ARVALID
