@@ -272,14 +272,13 @@ code fails the run. There are three, all for defensive code.
 Results
 -------
 
-The figures below come from ``make -j2 coverage COV_JOBS=3`` at commit
-``c06ad5f``, whose RTL is that of release 1.0, on seed 1. The run had 39
-top-level tests on each build and 10 index bench tests, all passing, and it
-reached every cover point. The three excluded points are left out of the
-counts. A unit is a folder of ``rtl/``, so the register block is part of
-``record``. The run took 68 minutes of wall time and 44 minutes of CPU time on
-a shared 8-core machine under a load of about 20, most of it to build the three
-simulators.
+The figures below come from the coverage stage of ``.ci/run`` (``make -j3
+coverage``) at commit e1ca173, on seed 1. The run had 73 top-level tests on
+each build and 11 index bench tests, all passing, and it reached every cover
+point. The three excluded points are left out of the counts. A unit is a
+folder of ``rtl/``, so the register block is part of ``record``. The stage
+took 627 s of wall time and 2,664 s of CPU time on a shared 8-core machine
+beside two layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -303,7 +302,7 @@ simulators.
      - 133/133 (100.0%)
      - 236/236 (100.0%)
      - 133/133 (100.0%)
-     - 234/236 (99.2%)
+     - 236/236 (100.0%)
      - 133/133 (100.0%)
      - 236/236 (100.0%)
    * - ingress
@@ -323,8 +322,8 @@ simulators.
    * - record
      - 138/144 (95.8%)
      - 116/120 (96.7%)
-     - 143/144 (99.3%)
-     - 116/120 (96.7%)
+     - 144/144 (100.0%)
+     - 117/120 (97.5%)
      - 144/144 (100.0%)
      - 120/120 (100.0%)
    * - sha
@@ -338,25 +337,21 @@ simulators.
      - 79/79 (100.0%)
      - 181/184 (98.4%)
      - 79/79 (100.0%)
-     - 180/184 (97.8%)
+     - 181/184 (98.4%)
      - 79/79 (100.0%)
      - 181/184 (98.4%)
    * - all of ``rtl/``
      - 522/528 (98.9%)
      - 746/753 (99.1%)
-     - 521/522 (99.8%)
-     - 733/743 (98.7%)
+     - 522/522 (100.0%)
+     - 737/743 (99.2%)
      - 531/531 (100.0%)
      - 754/757 (99.6%)
 
 Each build alone misses a few points that the other build reaches. The
 register file has three ``GEAR_BUILD ? ... : SEL_NONE`` selects, and each
 build reaches only its own arm of them. The Rabin build also never reaches
-the Gear table registers, which it refuses. The Gear build on seed 1 misses
-two rare ``else`` arms of the index engine (``sd_index_probe.v`` line 151 and
-``sd_index_wb.v`` line 175), two branches of the record order list
-(``sd_record.v`` lines 487 and 493) and one of dispatch (``sd_dispatch.v``
-line 417), all of which the Rabin tests reach.
+the Gear table registers, which it refuses.
 
 Uncovered points
 ----------------
