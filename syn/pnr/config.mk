@@ -64,8 +64,9 @@ endif
 # Hold repair after CTS and global routing meets its paths on estimated
 # wires, and the extracted wires of the routed design can take a few ps back.
 # loop_gear and front missed hold at BC by 1.6 and 2.1 ps that way, at RAM
-# macro pins that ask for 50 ps of hold, so their repair keeps a margin of
-# 25 ps (set per run in run.sh).
+# macro pins that ask for 50 ps of hold, and record by 6.1 ps at WC on an
+# input straight into a flop, so their repair keeps a margin of 25 ps (set per
+# run in run.sh).
 ifneq ($(SD_HOLD_MARGIN),)
 export HOLD_SLACK_MARGIN = $(SD_HOLD_MARGIN)
 endif

@@ -36,7 +36,7 @@ index_post_harness  sd_pnr_index_post   rabin  40    -       -     -     -  -
 index_free          sd_index_free       rabin  40    -       -     -     -  -
 index_probe         sd_index_probe      rabin  40    -       -     -     -  -
 index_wb            sd_index_wb         rabin  40    -       -     -     -  -
-record              sd_record           rabin  40    -       -     -     SD_NUM_TAGS=8  -
+record              sd_record           rabin  40    -       25    -     SD_NUM_TAGS=8  -
 builder             sd_block_builder    rabin  25    0.35    -     -     -  -
 staging             sd_staging          rabin  40    -       -     100   SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1  sd_block_builder
 "
