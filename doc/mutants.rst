@@ -599,7 +599,8 @@ baseline (``delta-suite`` on the unmutated copy) passed its 24 tests. Every
 kill came from a test's own check, a bound checker or the bench's no-progress
 watchdog, and no row was decided by a build error or a time-out. The runner
 found the register file's rows on their old text a few lines above their
-recorded numbers: d08 on line 182, d10 on 181, d25 on 118 and d28 on 245.
+drawn numbers, and those rows now carry the lines they moved to: d08 line
+182, d10 181, d25 118 and d28 245.
 
 Rows d22 and d11 were then run in the same way at commit e00ecf4 (made in a
 checkout whose history was not kept), whose delta RTL is the same, and both survived all 24 tests (606 s and 648 s). d11 is
