@@ -162,13 +162,13 @@ rarely leave a digest waiting at the port.
 
 | Check | Result | Make target | Commit |
 | --- | --- | --- | --- |
-| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares, delta planted faults) | pass, 6,867 s beside two layout runs and other builds, 21,232 s of CPU | `.ci/run` | 2b81833 |
-| test | 258 passed, 0 failed, in 1,742 s within `.ci/run` on a clean clone, beside two layout runs | `make test` | 2b81833 |
+| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares, delta planted faults) | pass, 3,874 s beside two layout runs, 16,197 s of CPU | `.ci/run` | e1ca173 |
+| test | 276 passed, 0 failed, in 671 s within `.ci/run` on a clean clone, beside two layout runs | `make test` | e1ca173 |
 | formal | 11 proofs passed | `make formal` | e42c230 |
-| formal, both blocks | 11 and 13 proofs passed, in 134 s within `.ci/run` | `make formal formal-delta` | 2b81833 |
-| coverage of sd_top | pass, in 1,607 s within `.ci/run` | `make coverage` | 2b81833 |
+| formal, both blocks | 11 and 13 proofs passed, in 78 s within `.ci/run` | `make formal formal-delta` | e1ca173 |
+| coverage of sd_top | pass, in 627 s within `.ci/run` | `make coverage` | e1ca173 |
 | planted faults, whole table | 29 killed, 1 waived (m03) | `make mutants` | c06ad5f |
-| planted faults, CI shares | 29 killed (m03, waived, is not in the shares) | `.ci/run` | e42c230 |
+| planted faults, CI shares | 29 killed (m03, waived, is not in the shares), and the 27 delta planted faults of CI killed | `.ci/run` | e1ca173 |
 | Murphi models of the index protocol | 6 model runs and 5 counterexample runs as expected, under five minutes of CPU per thread each | `make model` | 13bcd1d |
 | seed sweep, 28 random tests on seeds 2 to 14 and 2 more on seeds 2 to 6, both builds | 748 runs passed | `make sweep` | 1fb3697 |
 | seed sweep, 18 later tests on seeds 2 to 6 and 28 tests on seeds 15 to 20, both builds | 516 runs passed | `make sweep` | da2eb41 |
@@ -467,11 +467,8 @@ ready.
   from the include `rtl/include/sd_delta_regs.vh`, so a wrong constant there
   would pass them. The first-access tests type the values in from the
   register map.
-- The CI time has not been measured on an idle machine. At 2b81833 `.ci/run`
-  took 6,867 s beside two layout runs and other builds at a load of 11 to 18
-  on 8 cores (test 1,742 s, formal 134 s, coverage 1,607 s, mutants 693 s,
-  delta planted faults 2,641 s). Its 21,232 s of CPU come to 44 minutes on 8
-  cores, so the aim of half an hour is missed. Each delta planted fault took
-  about 320 s there, against 56 to 78 s with a warm compiler cache in
-  Mutation testing, so the cache does not seem to serve the fault copies in
-  CI. That has not been looked into.
+- The CI time has not been measured on an idle machine. At e1ca173
+  `.ci/run` took 3,874 s beside two layout runs on 8 cores (test 671 s,
+  formal 78 s, coverage 627 s, mutants 435 s, delta planted faults 2,029 s)
+  and 16,197 s of CPU, so the aim of half an hour is missed. The delta planted
+  faults take most of it, each about 270 s there.
