@@ -502,13 +502,14 @@ Results
 
 The runs in the first table use the constraints of section Constraints. At
 commit e8443fa every unit in them has the RTL of release 1.0 (e7f0f2d). At
-d004fcf and 22f3d44 the index write port carries its mend of commit 78ae947,
-which only ``index_wr_harness`` contains, and the index's idle bit resets to
-idle (f5d21bb), which is in no run. ``index_wr_harness`` therefore has 499
-cells more than at the release. The figures are those printed by
+d004fcf, 22f3d44 and 946334e the index write port carries its mend of commit
+78ae947, which only ``index_wr_harness`` contains, and the index's idle bit
+resets to idle (f5d21bb), which is in no run. ``index_wr_harness`` therefore
+has 499 cells more than at the release. Commit 946334e only adds the hold
+repair margin of ``record``. The figures are those printed by
 ``syn/pnr/check.py``, slack is in picoseconds and includes recovery and
-removal, and the minutes are the step times of the flow added up, on a
-machine of 8 cores shared with simulations and a second layout.
+removal, and the minutes are the step times of the flow added up, on a machine
+of 8 cores shared with simulations and a second layout.
 
 .. list-table::
    :header-rows: 1
@@ -602,6 +603,46 @@ machine of 8 cores shared with simulations and a second layout.
      - 0
      - 43
      - pass, 25 ps hold margin
+   * - ``sha_bank, 1 engine and 2 slots``
+     - d004fcf
+     - 20,963
+     - 604.1
+     - 10.2
+     - 1047.5
+     - 3.1
+     - 0
+     - 0
+     - 53
+     - pass
+   * - ``record, 8 tags, first attempt``
+     - 22f3d44
+     - 26,699
+     - 626.4
+     - -6.1
+     - 1007.2
+     - -4.8
+     - 0
+     - 0
+     - 51
+     - fail, WC and BC hold at an input into a flop
+   * - ``record, 8 tags, second attempt``
+     - 946334e
+     - 26,699
+     - 627.4
+     - 38.9
+     - 1008.6
+     - 21.2
+     - 0
+     - 0
+     - 42
+     - pass, 25 ps hold margin
+
+The first ``record`` attempt missed hold by 6.1 ps at WC and 4.8 ps at BC on
+an input wired straight into a flop (``dsp_app0_offset[0]`` into
+``app0_offset_q[0]``), whose clock arrived 14.5 ps after the reference flop's.
+Hold repair had met the path on the estimated wires, and the extracted wires
+took the margin back, as in ``loop_gear`` and ``front`` before. The second
+attempt keeps a hold repair margin of 25 ps and passes.
 
 A run that is not in this table has not been made at the current constraints
 (section Not run). Its figures in the table of earlier runs below do not
@@ -1109,18 +1150,22 @@ which has not been done.
 Not run
 -------
 
-The run ``index_match_harness`` (30,954 cells) has not been made at the
-release sources. ``index_rd_harness`` was first started from commit 2f16bdf
-and was cut off in detailed routing when its machine was shut down, so it was
-made again from 4683ab8 and passed. At most two runs fit on the shared
-machine at a time, for memory, and the places went first to ``loop_gear`` and
-``sha_bank``, then to ``front`` and ``staging``, then to two harness runs,
-and last to ``builder`` (twice), ``index_rd_harness`` and ``record``. The cell count
-of ``index_match_harness`` in the partition table comes from the flow's
-synthesis step alone (the ``-s`` option of ``syn/pnr/run.sh`` stops there), so
-it elaborates and synthesizes, but nothing past synthesis has been measured
-for it. As a first reading of the largest logic, the synthesized
-netlist of one ``sd_sha_engine`` has a worst setup slack of +922 ps at WC
-before placement, with ideal clocks and no wires, and the whole design has
-+230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before placement
-(``make synth``).
+At the current constraints the runs ``loop_rabin``, ``index_post_harness``,
+``index_rd_harness`` and ``builder`` have not been made, and their passes in
+the table of earlier runs do not sign off hold at the unit boundaries. At most
+two runs fit on the machine at a time, for memory, and the places went first
+to the units on the Gear table path (``regs``, ``loop_gear``), to the index
+write port whose RTL changed, to the small index units and to ``front``,
+``sha_bank`` and two ``record`` attempts. ``index_rd_harness`` was started at
+d004fcf and was still in detailed routing when the results were recorded.
+
+The run ``index_match_harness`` (30,954 cells) has never been made. Its cell
+count in the partition table comes from the flow's synthesis step alone (the
+``-s`` option of ``syn/pnr/run.sh`` stops there), so it elaborates and
+synthesizes, but nothing past synthesis has been measured for it.
+``staging`` is a miss after two attempts with the earlier constraints and has
+not been tried again. As a first reading of the largest logic, the
+synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of +922
+ps at WC before placement, with ideal clocks and no wires, and the whole
+design has +230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before
+placement (``make synth`` at the release RTL).

@@ -190,8 +190,8 @@ timed against the clock as it arrives at a flop of the unit, with minimum
 delays of 0 on both sides of a boundary, so the two runs of a boundary path
 claim no hold delay that the path does not have (Layout, section
 Constraints). The runs below use these constraints. At e8443fa their units
-have the RTL of release 1.0, and at d004fcf and 22f3d44 the mended index write
-port, which only `index_wr_harness` contains. Slack is in picoseconds, and
+have the RTL of release 1.0, and at d004fcf, 22f3d44 and 946334e the mended
+index write port, which only `index_wr_harness` contains. Slack is in picoseconds, and
 minutes are the step times of the flow added up, on a machine shared with
 simulations and a second layout.
 
@@ -204,6 +204,9 @@ simulations and a second layout.
 | `index_free` | e8443fa | 7,378 | 721.0 | 26.1 | 1077.4 | 10.4 | 0 | 0 | 14 | pass |
 | `index_wr_harness` | d004fcf | 17,704 | 344.7 | 12.3 | 759.0 | 4.4 | 0 | 0 | 37 | pass |
 | `front` | 22f3d44 | 25,725 | 19.9 | 61.9 | 738.0 | 8.8 | 0 | 0 | 43 | pass, 25 ps hold margin |
+| `sha_bank`, 1 engine and 2 slots | d004fcf | 20,963 | 604.1 | 10.2 | 1047.5 | 3.1 | 0 | 0 | 53 | pass |
+| `record`, 8 tags, first attempt | 22f3d44 | 26,699 | 626.4 | -6.1 | 1007.2 | -4.8 | 0 | 0 | 51 | fail, WC and BC hold at an input into a flop |
+| `record`, 8 tags, second attempt | 946334e | 26,699 | 627.4 | 38.9 | 1008.6 | 21.2 | 0 | 0 | 42 | pass, 25 ps hold margin |
 
 Runs made with the earlier port budgets, which do not sign off hold at the
 unit boundaries, are kept with their figures in Layout, section Results.
@@ -313,9 +316,9 @@ ready.
   `make top_rabin_inflight_spill4`, `make top_rabin_inflight_spill1` and the
   same for `top_gear_`, seed 1; Design review, row L2).
 - Layout is incomplete. At the current port budgets (Layout, section
-  Constraints) the runs in Sign-off runs pass. The runs `loop_rabin`,
-  `sha_bank`, `record`, `index_post_harness`, `index_rd_harness` and
-  `builder` have not been made at these budgets. They passed with the earlier
+  Constraints) the runs in Sign-off runs pass, `record` at its second
+  attempt. The runs `loop_rabin`, `index_post_harness`, `index_rd_harness`
+  and `builder` have not been made at these budgets. They passed with the earlier
   budgets, which do not sign off hold at the unit boundaries (Layout, section
   Results), and `loop_rabin` and `index_post_harness` also with an earlier
   form of the sign-off script, without `check_setup`.
