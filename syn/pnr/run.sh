@@ -30,7 +30,7 @@ front               sd_pnr_front        rabin  40    -       25    -     -  -
 regs                sd_regs             gear   40    -       -     -     -  -
 sha_bank            sd_sha_bank         rabin  40    -       -     -     SD_NUM_ENGINES=1,SD_ENGINE_W=1,SD_NUM_SLOTS=2,SD_SLOT_W=1  -
 index_match_harness sd_pnr_index_match  rabin  40    -       -     -     -  -
-index_rd_harness    sd_pnr_index_rd     rabin  40    -       -     -     -  -
+index_rd_harness    sd_pnr_index_rd     rabin  40    -       25    -     -  -
 index_wr_harness    sd_pnr_index_wr     rabin  40    -       -     -     -  -
 index_post_harness  sd_pnr_index_post   rabin  40    -       -     -     -  -
 index_free          sd_index_free       rabin  40    -       -     -     -  -
