@@ -1,11 +1,11 @@
-# OpenROAD flow configuration for one unit of Stord-CDC on ASAP7
+# OpenROAD flow configuration for one unit of Stord-CDC or its delta engine on ASAP7
 #
 # The unit is chosen on the make command line (syn/pnr/run.sh sets these):
 #   SD_ROOT          checkout being laid out
 #   SD_FILE_LIST     expanded file list of the build, one path a line
 #   SD_UNIT          top module of the run
 #   SD_RUN           run name, used as the flow's design nickname
-#   SD_BUILD_DEFINE  SD_BUILD_RABIN or SD_BUILD_GEAR
+#   SD_BUILD_DEFINE  SD_BUILD_RABIN, SD_BUILD_GEAR or SD_BUILD_DELTA
 #   SD_UTIL          core utilization in percent (default 40)
 #   SD_DENSITY       global placement density (default 0.5)
 #   SD_HOLD_MARGIN   hold repair margin in ps, empty for none
@@ -24,18 +24,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# RAM macros behind sd_ram_1p and sd_ram_1r1w
+# RAM macros behind sd_ram_1p and sd_ram_1r1w, those of the block being laid out
+ifeq ($(SD_BUILD_DEFINE),SD_BUILD_DELTA)
+SD_MACROS = fakeram7_256x256 fakeram7_256x34 fakeregfile_128x64
+else
+SD_MACROS = fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+endif
 export ASAP7_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
-	$(PLATFORM_DIR)/lef/fakeram_256x64.lef \
-	$(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS = $(ASAP7_LIB_DIR)/fakeram_256x128.lib \
-	$(ASAP7_LIB_DIR)/fakeram_256x64.lib \
-	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib \
-	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib \
-	$(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
+export ADDITIONAL_LEFS = $(foreach macro,$(SD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SD_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow corner drives synthesis and repair, both corners are signed off

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lay out the units of Stord-CDC with the stock flow and check the results.
+# Lay out the units of Stord-CDC and its delta engine with the stock flow and check the results.
 # usage: syn/pnr/run.sh [-s|-l|-r] OUTDIR [RUN...]
 #   -s stops after synthesis, -l only writes each run's file list, -r writes
 #   the sign-off report of a finished run again with the current signoff.tcl
@@ -39,6 +39,15 @@ index_wb            sd_index_wb         rabin  40    -       -     -     -  -
 record              sd_record           rabin  40    -       25    -     SD_NUM_TAGS=8  -
 builder             sd_block_builder    rabin  25    0.35    -     -     -  -
 staging             sd_staging          rabin  40    -       -     100   SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1  sd_block_builder
+delta_ingress       sd_delta_ingress    delta  40    -       -     -     -  -
+delta_anchor        sd_delta_anchor     delta  40    -       -     -     -  -
+delta_sketch        sd_delta_sketch     delta  40    -       -     -     -  -
+delta_table         sd_delta_table      delta  40    -       -     -     -  -
+delta_store         sd_delta_store      delta  40    -       -     -     -  -
+delta_match         sd_delta_match      delta  40    -       -     -     -  -
+delta_emit          sd_delta_emit       delta  40    -       -     -     -  -
+delta_result        sd_delta_result     delta  40    -       -     -     -  -
+delta_regs          sd_delta_regs       delta  40    -       -     -     -  -
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
@@ -87,7 +96,7 @@ for name in $names; do
 
   mkdir -p "$dir"
   expand < "$root/rtl/sd_$build.f" > "$dir/files.txt"
-  ls "$root"/syn/pnr/*.v >> "$dir/files.txt" 2>/dev/null || true
+  [ "$build" = delta ] || ls "$root"/syn/pnr/*.v >> "$dir/files.txt"
   for module in ${stand_ins//,/ }; do
     [ "$module" = - ] && continue
     grep -q "/$module\.v$" "$dir/files.txt" \
