@@ -34,7 +34,7 @@ help:
 	@echo "make test          model self-test, unit benches, top-level tests (the default)"
 	@echo "make -j4 JOBS=2 test  the same in parallel, two compile jobs per build"
 	@echo "make lint | elab | perf | formal | coverage | mutants | model"
-	@echo "make synth | synth-units | pnr | netlist   sign-off, need FLOW_HOME"
+	@echo "make synth | synth-units | pnr | netlist   sign-off of both blocks, need FLOW_HOME"
 	@echo "make synth-delta | synth-units-delta   the delta engine alone, need FLOW_HOME"
 	@echo "make coverage-delta | formal-delta | delta-mutants   the delta engine's coverage, proofs and planted faults"
 	@echo "make -j2 JOBS=2 sweep-delta   the delta engine's random tests on seeds 2 to 20, not in CI"
@@ -119,9 +119,10 @@ test-unit: $(UNIT_TESTS)
 
 test-top: $(TESTS)
 
-# synth: the stock flow on each build in turn, one at a time to bound memory.
-# synth-units keeps the units of sd_top as modules to count their cells.
-SD_BUILD ?= $(BUILDS)
+# synth: the stock flow on each build of sd_top and on the delta engine in
+# turn, one at a time to bound memory. synth-units keeps the units as modules
+# to count their cells.
+SD_BUILD ?= $(BUILDS) delta
 
 synth:
 	@status=0; for b in $(SD_BUILD); do \
@@ -144,10 +145,16 @@ synth-units-delta:
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi $(JOBS)
 
-# unit layouts on ASAP7, hours long, so not part of CI
+# Unit layouts of both blocks on ASAP7, then the netlist tests of both builds
+# and of the delta engine on the netlists of make synth. Hours long, so not
+# part of CI. Every part runs, and any failure fails the target.
 .PHONY: pnr
 pnr:
-	bash syn/pnr/run.sh $(BUILD)/pnr
+	@status=0; \
+	bash syn/pnr/run.sh $(BUILD)/pnr || status=1; \
+	for b in $(BUILDS); do $(MAKE) --no-print-directory netlist NETLIST_BUILD=$$b || status=1; done; \
+	$(MAKE) --no-print-directory delta-netlist || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

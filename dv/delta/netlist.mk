@@ -23,7 +23,7 @@ delta-netlist-cells:
 	@ls $(DELTA_NETLIST_CELL_DIR)/*RVT*.v $(DELTA_NETLIST_CELL_DIR)/empty.v > /dev/null
 
 $(DELTA_NETLIST):
-	@echo "delta-netlist: $@ missing, run make synth-delta"; exit 1
+	@echo "delta-netlist: $@ missing, run make synth"; exit 1
 
 # Icarus with the platform's cell models, every net and cell starting at X
 $(DELTA_NETLIST_DIR)/x_sim: $(DELTA_NETLIST) $(DELTA_NETLIST_MODELS) dv/delta/netlist/sd_delta_netlist_x_tb.v \
