@@ -22,10 +22,20 @@ STEP = re.compile(r"^([1-6])_\w+\.log$")
 ESTIMATES = "Falling back to global route-based estimates"
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_]\w*);$")
 CLOCK = re.compile(r"^create_clock -name (\S+) -period (\d+(?:\.\d+)?)(?: \[get_ports \{?([^}\]]*)\}?\])?\s*$")
-PORT_DELAY = re.compile(r"^set_(input|output)_delay \S+ .*\[get_ports (?:\{([^}]*)\}|(\S+))\]$")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay (-?\d+(?:\.\d+)?) (.*)\[get_ports (?:\{([^}]*)\}|(\S+))\]$")
+DELAY_CLOCK = re.compile(r"-clock \[get_clocks (?:\{([^}]*)\}|([^\s\]]+))\] ")
+REFERENCE_PIN = re.compile(r"-reference_pin \[get_pins (?:\{[^}]*\}|[^\s\]]+)\] ")
+DELAY_FLAGS = {"-min", "-max", "-add_delay"}
+PROPAGATED = re.compile(r"^set_propagated_clock \[get_clocks \{?[^}\]]*\}?\]$")
 
 # 575 MHz, in ps as OpenSTA writes the constraints
 CLOCK_PERIOD = 1739.0
+
+# Port budgets and the one timing exception of every run (Layout, section
+# Constraints). Any other command in the routed constraints, such as another
+# exception, an uncertainty or a derate, fails the run.
+PORT_DELAYS = {"max": 0.20 * CLOCK_PERIOD, "min": 0.0}
+EXCEPTIONS = {"set_false_path -from [get_ports {rst_async_n}]"}
 DRC_METRIC = "detailedroute__route__drc_errors"
 
 
@@ -174,33 +184,76 @@ def read_ports(results):
     return ports
 
 
+def sdc_commands(text):
+    """Commands of an SDC file, continued lines joined and spaces collapsed."""
+    commands = []
+    pending = ""
+    for line in text.splitlines():
+        if not pending and (not line.strip() or line.startswith("#")):
+            continue
+        pending += line.rstrip("\\") + " "
+        if not line.endswith("\\"):
+            commands.append(" ".join(pending.split()))
+            pending = ""
+    if pending:
+        raise ReportError("6_final.sdc ends in a continued line")
+    return commands
+
+
 def check_constraints(results, ports):
-    """Clock periods, and a minimum and a maximum delay on every port but the clock."""
+    """Clock periods, the port budgets on every port but the clock, and nothing else."""
+    text = read(results / "6_final.sdc")
+
+    # The final report times 6_1_fill.sdc and a sign-off written again times
+    # 6_final.sdc, so the two must be the same constraints.
+    if read(results / "6_1_fill.sdc") != text:
+        raise ReportError("6_final.sdc differs from the 6_1_fill.sdc that was timed")
+
     clocks = {}
     clock_ports = set()
-    delays = {(direction, kind): set() for direction in ports for kind in ("min", "max")}
-    for line in read(results / "6_final.sdc").splitlines():
-        if line.startswith("create_clock"):
-            if not (m := CLOCK.match(line)):
-                raise ReportError(f"unparsed clock in 6_final.sdc: {line!r}")
+    delays = {(direction, kind): set() for direction in ports for kind in PORT_DELAYS}
+    budgets = []
+    port_lines = []
+    for command in sdc_commands(text):
+        if command.startswith("current_design ") or PROPAGATED.match(command) or command in EXCEPTIONS:
+            continue
+        if command.startswith("create_clock"):
+            if not (m := CLOCK.match(command)):
+                raise ReportError(f"unparsed clock in 6_final.sdc: {command!r}")
             clocks[m.group(1)] = float(m.group(2))
             clock_ports.update((m.group(3) or "").split())
-        elif line.startswith(("set_input_delay", "set_output_delay")):
-            if not (m := PORT_DELAY.match(line)):
-                raise ReportError(f"unparsed port delay in 6_final.sdc: {line!r}")
-            words = line.split()
-            kinds = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
-            for port in (m.group(2) or m.group(3)).split():
-                for kind in kinds:
-                    delays[(m.group(1), kind)].add(port)
+        elif command.startswith(("set_input_delay", "set_output_delay")):
+            port_lines.append(command)
+        else:
+            raise ReportError(f"6_final.sdc has a command outside the unit constraints: {command!r}")
     if not clocks:
         raise ReportError("no clock in 6_final.sdc")
 
+    for command in port_lines:
+        m = PORT_DELAY.match(command)
+        options = m and m.group(3)
+        clock = options and DELAY_CLOCK.search(options)
+        if not clock or (clock.group(1) or clock.group(2)) not in clocks or not REFERENCE_PIN.search(options):
+            raise ReportError(f"unparsed port delay in 6_final.sdc: {command!r}")
+        flags = set(REFERENCE_PIN.sub("", DELAY_CLOCK.sub("", options)).split())
+        if not flags <= DELAY_FLAGS:
+            raise ReportError(f"unparsed port delay in 6_final.sdc: {command!r}")
+        direction, value = m.group(1), float(m.group(2))
+        kinds = [kind for kind in PORT_DELAYS if f"-{kind}" in flags] or list(PORT_DELAYS)
+        for port in (m.group(4) or m.group(5)).split():
+            for kind in kinds:
+                delays[(direction, kind)].add(port)
+                if abs(value - PORT_DELAYS[kind]) > 0.001:
+                    budgets.append(f"{port} {direction} {kind} delay {value:g} ps")
+
     failures = [f"{name} period {period:g} ps, not {CLOCK_PERIOD:g}"
                 for name, period in sorted(clocks.items()) if period != CLOCK_PERIOD]
+    if budgets:
+        failures.append(f"{len(budgets)} port delays off the budgets of "
+                        f"{PORT_DELAYS['max']:g} and {PORT_DELAYS['min']:g} ps ({budgets[0]} first)")
     for direction in ports:
         missing = sorted(port for port in ports[direction] - clock_ports
-                         if any(port not in delays[(direction, kind)] for kind in ("min", "max")))
+                         if any(port not in delays[(direction, kind)] for kind in PORT_DELAYS))
         if missing:
             failures.append(f"{len(missing)} {direction} ports without a minimum and a maximum "
                             f"delay ({missing[0]} first)")
@@ -256,7 +309,7 @@ def check_run(run):
     # stage 0 is the start of run.sh
     stages = {0: [run / "commit.txt"], 1: [reports / "synth_stat.txt"],
               5: [logs / "5_2_route.json", reports / "5_route_drc.rpt"],
-              6: [results / "6_final.v", results / "6_final.sdc", spef,
+              6: [results / "6_1_fill.sdc", results / "6_final.v", results / "6_final.sdc", spef,
                   reports / "6_signoff.rpt"]}
     for log in steps:
         stages.setdefault(int(log.name[0]), []).append(log)
