@@ -72,6 +72,7 @@ expand() {
 
 export TMPDIR=/tmp
 dirs=()
+failed=0
 for name in $names; do
   read -r _ unit build util density hold move sizes stand_ins < <(echo "$runs" | awk -v n="$name" '$1 == n')
   [ -n "${unit:-}" ] || { echo "pnr: unknown run $name"; exit 1; }
@@ -89,7 +90,8 @@ for name in $names; do
       SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_DENSITY="${density#-}" SD_HOLD_MARGIN="${hold#-}" SD_MAX_MOVE="${move#-}" \
       SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" NUM_CORES="${NUM_CORES:-4}" \
       RUN_SCRIPT="$root/syn/pnr/signoff_final.tcl" LOG_DIR="$dir/signoff_again" RUN_LOG_NAME_STEM=openroad run \
-      > "$dir/signoff_again.log" 2>&1 || echo "pnr: $name: sign-off failed, see $dir/signoff_again.log"
+      > "$dir/signoff_again.log" 2>&1 \
+      || { echo "pnr: $name: sign-off failed, see $dir/signoff_again.log"; failed=1; }
     dirs+=("$dir")
     continue
   fi
@@ -122,9 +124,12 @@ for name in $names; do
     SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
     SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_DENSITY="${density#-}" SD_HOLD_MARGIN="${hold#-}" SD_MAX_MOVE="${move#-}" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
     NUM_CORES="${NUM_CORES:-4}" "$stop" > "$dir/flow.log" 2>&1 \
-    || echo "pnr: $name: flow failed, see $dir/flow.log"
+    || { echo "pnr: $name: flow failed, see $dir/flow.log"; failed=1; }
   dirs+=("$dir")
 done
 
-[ "$stop" = finish ] || [ "$stop" = resign ] || exit 0
-python3 "$root/syn/pnr/check.py" "${dirs[@]}"
+# A flow that failed after its reports, or a sign-off that failed before
+# rewriting its own, can leave a run that check.py passes, so it fails here.
+[ "$stop" = finish ] || [ "$stop" = resign ] || exit $failed
+python3 "$root/syn/pnr/check.py" "${dirs[@]}" || failed=1
+exit $failed
