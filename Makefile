@@ -148,12 +148,23 @@ model:
 # Unit layouts of both blocks on ASAP7, then the netlist tests of both builds
 # and of the delta engine on the netlists of make synth. Hours long, so not
 # part of CI. Every part runs, and any failure fails the target.
+# A netlist must come from the committed RTL of HEAD, and a netlist test on
+# the known-failures list fails here too, because run_test.sh lets it pass.
 .PHONY: pnr
 pnr:
 	@status=0; \
 	bash syn/pnr/run.sh $(BUILD)/pnr || status=1; \
+	for b in $(BUILDS) delta; do \
+	  commit=$$(sed -n 's/^commit //p' $(BUILD)/synth/$$b/summary_$${b}_flat.txt 2>/dev/null || true); \
+	  git diff --quiet "$${commit:-none}" HEAD -- rtl 2>/dev/null \
+	    || { echo "pnr: the $$b netlist is not of the RTL at HEAD ($${commit:-no summary}), run make synth"; status=1; }; \
+	done; \
+	mkdir -p $(BUILD)/results; touch $(BUILD)/results/pnr_netlist.start; \
 	for b in $(BUILDS); do $(MAKE) --no-print-directory netlist NETLIST_BUILD=$$b || status=1; done; \
 	$(MAKE) --no-print-directory delta-netlist || status=1; \
+	for verdict in $$(find $(BUILD)/results -name 'netlist_*' -newer $(BUILD)/results/pnr_netlist.start); do \
+	  grep -q '^PASS ' $$verdict || { echo "pnr: $$(cat $$verdict) does not sign off"; status=1; }; \
+	done; \
 	exit $$status
 
 clean:
