@@ -16,6 +16,8 @@ SETUP_CLEAN = "check_setup clean"
 SETUP_PROBLEM = re.compile(r"^check_setup (.+)$")
 UNROUTED_NET = re.compile(r"^unrouted net \S+$")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
+NO_PARASITICS_AT = re.compile(r"^no parasitics at \S+$")
+NO_PARASITICS = re.compile(r"^no parasitics (\d+)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 STEP_FAILED = re.compile(r"^Command (exited with non-zero status|terminated by signal)")
 STEP = re.compile(r"^([1-6])_\w+\.log$")
@@ -67,7 +69,8 @@ def read_cells(reports):
 
 
 def read_signoff(reports):
-    """Slack per corner and check, timing setup problems and unrouted nets."""
+    """Slack per corner and check, timing setup problems, drivers without
+    parasitics and unrouted nets."""
     text = read(reports / "6_signoff.rpt")
     lines = text.splitlines()
     if not text.endswith("\n") or not lines or not UNROUTED.match(lines[-1]):
@@ -77,6 +80,8 @@ def read_signoff(reports):
     problems = []
     clean = False
     listed = 0
+    unannotated = []
+    unannotated_listed = 0
     for line in lines[:-1]:
         if m := NO_PATHS.match(line):
             raise ReportError(f"no {m.group(1)} {m.group(2)} paths timed in 6_signoff.rpt")
@@ -93,6 +98,10 @@ def read_signoff(reports):
             clean = True
         elif m := SETUP_PROBLEM.match(line):
             problems.append(m.group(1))
+        elif NO_PARASITICS_AT.match(line):
+            unannotated_listed += 1
+        elif m := NO_PARASITICS.match(line):
+            unannotated.append(int(m.group(1)))
         elif UNROUTED_NET.match(line):
             listed += 1
         else:
@@ -104,11 +113,17 @@ def read_signoff(reports):
 
     if clean == bool(problems):
         raise ReportError("6_signoff.rpt has no single check_setup result")
+    if len(unannotated) != 1:
+        raise ReportError("6_signoff.rpt has no single count of drivers without parasitics "
+                          "(run.sh -r writes it again with the current signoff.tcl)")
+    if unannotated[0] != unannotated_listed:
+        raise ReportError(f"6_signoff.rpt counts {unannotated[0]} drivers without parasitics "
+                          f"and lists {unannotated_listed}")
 
     unrouted = int(UNROUTED.match(lines[-1]).group(1))
     if unrouted != listed:
         raise ReportError(f"6_signoff.rpt counts {unrouted} unrouted nets and lists {listed}")
-    return slack, problems, unrouted
+    return slack, problems, unannotated[0], unrouted
 
 
 def read_drc(reports, logs):
@@ -286,13 +301,15 @@ def check_run(run):
     commit = read_commit(run)
     cells = read_cells(reports)
 
-    slack, problems, unrouted = read_signoff(reports)
+    slack, problems, unannotated, unrouted = read_signoff(reports)
     for corner in CORNERS:
         for check in CHECKS:
             if slack[(corner, check)].startswith("-"):
                 failures.append(f"{corner} {check} slack {slack[(corner, check)]}")
     if problems:
         failures.append(f"check_setup: {problems[0]}")
+    if unannotated:
+        failures.append(f"{unannotated} drivers with loads and no extracted parasitics")
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
 

@@ -51,6 +51,44 @@ if {$timed} {
   }
 }
 
+# Drivers with loads and no extracted parasitics. STA times such a net as if
+# it had no wire at all, so a net missing from the SPEF would pass optimistic.
+# Clock tree dummy loads drive nothing and are left out.
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set annotation [sta::redirect_string_end]
+set section ""
+set missing {}
+foreach line [split $annotation "\n"] {
+  if {[regexp {^Found \d+ (unannotated|partially unannotated) drivers\.$} $line -> section]} {
+    continue
+  }
+  set name [string trim $line]
+  if {$name eq ""} {
+    continue
+  }
+  if {$section eq ""} {
+    error "signoff.tcl: unparsed parasitic annotation line: $line"
+  }
+  if {[get_pins -quiet $name] ne ""} {
+    set net [get_nets -quiet -of_objects [get_pins $name]]
+  } elseif {[get_ports -quiet $name] ne ""} {
+    set net [get_nets -quiet $name]
+  } else {
+    error "signoff.tcl: no driver $name"
+  }
+  set loads 0
+  if {$net ne ""} {
+    set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+    incr loads [llength [get_ports -quiet -of_objects $net -filter "direction == output"]]
+  }
+  if {$section eq "partially unannotated" || $loads > 0} {
+    lappend missing $name
+    puts $summary "no parasitics at $name"
+  }
+}
+puts $summary "no parasitics [llength $missing]"
+
 # Nets with two or more pins and no wire. Clock and reset nets count too,
 # only the power grid is routed as special wires.
 set unrouted 0
