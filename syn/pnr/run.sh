@@ -21,7 +21,9 @@ root=$(realpath "$(dirname "$0")/../..")
 # the module's RTL file. Density is the global placement density, hold the hold
 # repair margin in ps and move the farthest any legalization may move a cell,
 # in um (move_limit.tcl). The builder's gathers and rotates left 9,801 routing
-# violations after the first pass at 40% and 0.5, so it is spread thinner.
+# violations after the first pass at 40% and 0.5, so it is spread thinner. In
+# delta_store the macro placer boxes one target window macro into a corner, and
+# its 112 tie cells found no legal site within the default 27 um.
 # run               top module          build  util  density hold  move  sizes  stand-in
 runs="
 loop_rabin          sd_loop             rabin  40    -       -     -     -  -
@@ -43,7 +45,7 @@ delta_ingress       sd_delta_ingress    delta  40    -       -     -     -  -
 delta_anchor        sd_delta_anchor     delta  40    -       -     -     -  -
 delta_sketch        sd_delta_sketch     delta  40    -       -     -     -  -
 delta_table         sd_delta_table      delta  40    -       -     -     -  -
-delta_store         sd_delta_store      delta  40    -       -     -     -  -
+delta_store         sd_delta_store      delta  40    -       -     100   -  -
 delta_match         sd_delta_match      delta  40    -       -     -     -  -
 delta_emit          sd_delta_emit       delta  40    -       -     -     -  -
 delta_result        sd_delta_result     delta  40    -       -     -     -  -
