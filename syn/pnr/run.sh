@@ -48,8 +48,8 @@ delta_table         sd_delta_table      delta  40    -       -     -     -  -
 delta_store         sd_delta_store      delta  40    -       -     100   -  -
 delta_match         sd_delta_match      delta  40    -       -     -     -  -
 delta_emit          sd_delta_emit       delta  40    -       -     -     -  -
-delta_result        sd_delta_result     delta  40    -       -     -     -  -
-delta_regs          sd_delta_regs       delta  40    -       -     -     -  -
+delta_result        sd_delta_result     delta  40    -       25    -     -  -
+delta_regs          sd_delta_regs       delta  40    -       25    -     -  -
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
