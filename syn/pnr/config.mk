@@ -63,9 +63,10 @@ endif
 # loop_gear and front missed hold at BC by 1.6 and 2.1 ps that way, at RAM
 # macro pins that ask for 50 ps of hold, and record by 6.1 ps at WC on an
 # input straight into a flop, and index_rd_harness by 0.9 ps at BC, so their
-# repair keeps a margin of 25 ps (set per run in run.sh). delta_regs and
-# delta_result keep it from their first run, because they too wire inputs
-# straight into flops.
+# repair keeps a margin of 25 ps (set per run in run.sh). delta_regs,
+# delta_result and delta_store keep it from their first run, because they too
+# wire inputs or flops straight into flops or RAM macro pins with little hold
+# slack before CTS.
 ifneq ($(SD_HOLD_MARGIN),)
 export HOLD_SLACK_MARGIN = $(SD_HOLD_MARGIN)
 endif
