@@ -62,8 +62,9 @@ endif
 # wires, and the extracted wires of the routed design can take a few ps back.
 # loop_gear and front missed hold at BC by 1.6 and 2.1 ps that way, at RAM
 # macro pins that ask for 50 ps of hold, and record by 6.1 ps at WC on an
-# input straight into a flop, and index_rd_harness by 0.9 ps at BC, so their
-# repair keeps a margin of 25 ps (set per run in run.sh). delta_regs,
+# input straight into a flop, index_rd_harness by 0.9 ps at BC and loop_rabin
+# by 2.0 ps at WC and 4.1 ps at BC, so their repair keeps a margin of 25 ps
+# (set per run in run.sh). delta_regs,
 # delta_result and delta_store keep it from their first run, because they too
 # wire inputs or flops straight into flops or RAM macro pins with little hold
 # slack before CTS.

@@ -26,7 +26,7 @@ root=$(realpath "$(dirname "$0")/../..")
 # its 112 tie cells found no legal site within the default 27 um.
 # run               top module          build  util  density hold  move  sizes  stand-in
 runs="
-loop_rabin          sd_loop             rabin  40    -       -     -     -  -
+loop_rabin          sd_loop             rabin  40    -       25    -     -  -
 loop_gear           sd_loop             gear   40    -       25    -     -  -
 front               sd_pnr_front        rabin  40    -       25    -     -  -
 regs                sd_regs             gear   40    -       -     -     -  -
