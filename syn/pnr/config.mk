@@ -9,6 +9,7 @@
 #   SD_UTIL          core utilization in percent (default 40)
 #   SD_DENSITY       global placement density (default 0.5)
 #   SD_HOLD_MARGIN   hold repair margin in ps, empty for none
+#   SD_HALO          space around each RAM macro in um (default 2)
 #   SD_PARAMS_DIR    folder with the run's sd_params.vh, searched first
 export PLATFORM = asap7
 export DESIGN_NAME = $(SD_UNIT)
@@ -44,7 +45,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and placement
 export CORE_UTILIZATION = $(or $(SD_UTIL),40)
 export PLACE_DENSITY = $(or $(SD_DENSITY),0.5)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(SD_HALO),2) $(or $(SD_HALO),2)
 
 # Resizing and CTS buffer long wires along their route, over macros too.
 # Where the macro placer builds a wall of RAMs (the sixteen rings of staging),

@@ -20,36 +20,41 @@ root=$(realpath "$(dirname "$0")/../..")
 # lists a module under stand-in reads syn/pnr/stand_in/<module>.v in place of
 # the module's RTL file. Density is the global placement density, hold the hold
 # repair margin in ps and move the farthest any legalization may move a cell,
-# in um (move_limit.tcl). The builder's gathers and rotates left 9,801 routing
+# in um (move_limit.tcl), and halo the space kept clear around each RAM macro,
+# in um (2 by default). The builder's gathers and rotates left 9,801 routing
 # violations after the first pass at 40% and 0.5, so it is spread thinner. In
 # delta_store the macro placer boxes one target window macro into a corner, and
-# its 112 tie cells found no legal site within the default 27 um.
-# run               top module          build  util  density hold  move  sizes  stand-in
+# its 112 tie cells found no legal site within the default 27 um. Its RAMs have
+# every pin on one edge, and with 2 um halos the placer turned pin edges to
+# face each other across 4 um, too narrow for the clock buffers of the macros,
+# whose clocks then arrived 260 ps after their data flops' and failed hold by
+# 338 ps after CTS.
+# run               top module          build  util  density hold  move  halo  sizes  stand-in
 runs="
-loop_rabin          sd_loop             rabin  40    -       25    -     -  -
-loop_gear           sd_loop             gear   40    -       25    -     -  -
-front               sd_pnr_front        rabin  40    -       25    -     -  -
-regs                sd_regs             gear   40    -       -     -     -  -
-sha_bank            sd_sha_bank         rabin  40    -       -     -     SD_NUM_ENGINES=1,SD_ENGINE_W=1,SD_NUM_SLOTS=2,SD_SLOT_W=1  -
-index_match_harness sd_pnr_index_match  rabin  40    -       -     -     -  -
-index_rd_harness    sd_pnr_index_rd     rabin  40    -       25    -     -  -
-index_wr_harness    sd_pnr_index_wr     rabin  40    -       -     -     -  -
-index_post_harness  sd_pnr_index_post   rabin  40    -       -     -     -  -
-index_free          sd_index_free       rabin  40    -       -     -     -  -
-index_probe         sd_index_probe      rabin  40    -       -     -     -  -
-index_wb            sd_index_wb         rabin  40    -       -     -     -  -
-record              sd_record           rabin  40    -       25    -     SD_NUM_TAGS=8  -
-builder             sd_block_builder    rabin  25    0.35    -     -     -  -
-staging             sd_staging          rabin  40    -       -     100   SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1  sd_block_builder
-delta_ingress       sd_delta_ingress    delta  40    -       -     -     -  -
-delta_anchor        sd_delta_anchor     delta  40    -       -     -     -  -
-delta_sketch        sd_delta_sketch     delta  40    -       -     -     -  -
-delta_table         sd_delta_table      delta  40    -       -     -     -  -
-delta_store         sd_delta_store      delta  40    -       25    100   -  -
-delta_match         sd_delta_match      delta  40    -       -     -     -  -
-delta_emit          sd_delta_emit       delta  40    -       -     -     -  -
-delta_result        sd_delta_result     delta  40    -       25    -     -  -
-delta_regs          sd_delta_regs       delta  40    -       25    -     -  -
+loop_rabin          sd_loop             rabin  40    -       25    -     -     -  -
+loop_gear           sd_loop             gear   40    -       25    -     -     -  -
+front               sd_pnr_front        rabin  40    -       25    -     -     -  -
+regs                sd_regs             gear   40    -       -     -     -     -  -
+sha_bank            sd_sha_bank         rabin  40    -       -     -     -     SD_NUM_ENGINES=1,SD_ENGINE_W=1,SD_NUM_SLOTS=2,SD_SLOT_W=1  -
+index_match_harness sd_pnr_index_match  rabin  40    -       -     -     -     -  -
+index_rd_harness    sd_pnr_index_rd     rabin  40    -       25    -     -     -  -
+index_wr_harness    sd_pnr_index_wr     rabin  40    -       -     -     -     -  -
+index_post_harness  sd_pnr_index_post   rabin  40    -       -     -     -     -  -
+index_free          sd_index_free       rabin  40    -       -     -     -     -  -
+index_probe         sd_index_probe      rabin  40    -       -     -     -     -  -
+index_wb            sd_index_wb         rabin  40    -       -     -     -     -  -
+record              sd_record           rabin  40    -       25    -     -     SD_NUM_TAGS=8  -
+builder             sd_block_builder    rabin  25    0.35    -     -     -     -  -
+staging             sd_staging          rabin  40    -       -     100   -     SD_NUM_TAGS=8,SD_NUM_SLOTS=2,SD_SLOT_W=1  sd_block_builder
+delta_ingress       sd_delta_ingress    delta  40    -       -     -     -     -  -
+delta_anchor        sd_delta_anchor     delta  40    -       -     -     -     -  -
+delta_sketch        sd_delta_sketch     delta  40    -       -     -     -     -  -
+delta_table         sd_delta_table      delta  40    -       -     -     -     -  -
+delta_store         sd_delta_store      delta  40    -       25    100   10    -  -
+delta_match         sd_delta_match      delta  40    -       -     -     -     -  -
+delta_emit          sd_delta_emit       delta  40    -       -     -     -     -  -
+delta_result        sd_delta_result     delta  40    -       25    -     -     -  -
+delta_regs          sd_delta_regs       delta  40    -       25    -     -     -  -
 "
 
 names=${*:-$(echo "$runs" | awk 'NF { print $1 }')}
@@ -76,7 +81,7 @@ export TMPDIR=/tmp
 dirs=()
 failed=0
 for name in $names; do
-  read -r _ unit build util density hold move sizes stand_ins < <(echo "$runs" | awk -v n="$name" '$1 == n')
+  read -r _ unit build util density hold move halo sizes stand_ins < <(echo "$runs" | awk -v n="$name" '$1 == n')
   [ -n "${unit:-}" ] || { echo "pnr: unknown run $name"; exit 1; }
   dir=$out/$name
   define=SD_BUILD_$(echo "$build" | tr a-z A-Z)
@@ -89,7 +94,7 @@ for name in $names; do
     echo "pnr: $name: sign-off report again with $(git -C "$root" rev-parse --short HEAD)"
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
       SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
-      SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_DENSITY="${density#-}" SD_HOLD_MARGIN="${hold#-}" SD_MAX_MOVE="${move#-}" \
+      SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_DENSITY="${density#-}" SD_HOLD_MARGIN="${hold#-}" SD_MAX_MOVE="${move#-}" SD_HALO="${halo#-}" \
       SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" NUM_CORES="${NUM_CORES:-4}" \
       RUN_SCRIPT="$root/syn/pnr/signoff_final.tcl" LOG_DIR="$dir/signoff_again" RUN_LOG_NAME_STEM=openroad run \
       > "$dir/signoff_again.log" 2>&1 \
@@ -124,7 +129,7 @@ for name in $names; do
   echo "pnr: $name ($unit, $build build, sizes $sizes, stand-in $stand_ins, commit $commit)"
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     SD_ROOT="$root" SD_FILE_LIST="$dir/files.txt" SD_UNIT="$unit" SD_RUN="$name" \
-    SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_DENSITY="${density#-}" SD_HOLD_MARGIN="${hold#-}" SD_MAX_MOVE="${move#-}" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
+    SD_BUILD_DEFINE="$define" SD_UTIL="$util" SD_DENSITY="${density#-}" SD_HOLD_MARGIN="${hold#-}" SD_MAX_MOVE="${move#-}" SD_HALO="${halo#-}" SD_PARAMS_DIR="$dir/include" WORK_HOME="$dir" \
     NUM_CORES="${NUM_CORES:-4}" "$stop" > "$dir/flow.log" 2>&1 \
     || { echo "pnr: $name: flow failed, see $dir/flow.log"; failed=1; }
   dirs+=("$dir")
