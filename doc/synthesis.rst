@@ -1,20 +1,23 @@
 Synthesis
 =========
 
-The block is synthesized whole for ASAP7 with the stock OpenROAD flow and timed
-at the slow corner before placement. Both builds are mapped from the same
-configuration, which reads the RTL with the slang frontend and maps the RAM
-wrappers onto the PDK's ``fakeram`` and ``fakeregfile`` macros. The netlist is
-then checked in simulation, from an unknown state through reset in Icarus and
-under a top-level test in Verilator.
+Both blocks are synthesized whole for ASAP7 with the stock OpenROAD flow and
+timed at the slow corner before placement. The two builds of ``sd_top`` and the
+delta engine (``sd_delta``) are mapped from the same configuration, which reads
+the RTL with the slang frontend and maps the RAM wrappers onto the PDK's
+``fakeram`` and ``fakeregfile`` macros. Each netlist is then checked in
+simulation, from an unknown state through reset in Icarus and under a
+top-level test in Verilator.
 
 Setup
 -----
 
-``make synth`` runs ``syn/synth.sh`` once per build, one build after the other
-(``make synth SD_BUILD=gear`` runs one). The script expands the build's file
-list, defines ``SD_ASAP7_MACROS`` and the build macro, runs the flow up to the
-synthesized netlist (``1_2_yosys.v``) and times that netlist with OpenSTA
+``make synth`` runs ``syn/synth.sh`` once per build, one after the other, for
+the Rabin build, the Gear build and the delta engine. ``SD_BUILD`` names a
+subset (``make synth SD_BUILD=gear``), and ``make synth-delta`` runs the delta
+engine alone. The script expands the build's file list, defines
+``SD_ASAP7_MACROS`` and the build macro, runs the flow up to the synthesized
+netlist (``1_2_yosys.v``) and times that netlist with OpenSTA
 (``syn/sta.tcl``). The settings that matter are:
 
 .. list-table::
@@ -35,23 +38,34 @@ synthesized netlist (``1_2_yosys.v``) and times that netlist with OpenSTA
 
 The reset tree is not built before placement, so recovery and removal checks on
 the asynchronous reset pins are left to the layout runs (Layout, section
-Constraints), and ``rst_n`` is a false path into the reset synchronizer. The
-run fails if the netlist is missing, if any of the worst slack, total negative
+Constraints), and ``rst_n`` is a false path into the reset synchronizer. A run
+fails if the netlist is missing, if any of the worst slack, total negative
 slack, cell, flop or macro lines cannot be read from the timing report, if the
-report holds no path, or if the worst slack is negative. Its figures go to
-``summary_<build>_flat.txt`` in the build folder, together with the commit of
-the sources.
+report holds no path, or if the worst slack is negative. ``make synth`` runs
+every build even after one has failed, and then fails. Each build's figures go
+to ``summary_<build>_flat.txt`` in the build folder, together with the commit
+of the sources.
+
+``make pnr`` uses these netlists. After the unit layouts it runs ``make netlist
+NETLIST_BUILD=rabin``, ``make netlist NETLIST_BUILD=gear`` and ``make
+delta-netlist`` on the netlists that ``make synth`` wrote into the same build
+folder (sections Netlist tests and Delta engine), and it fails if any of them
+fails. It also fails if the commit in a build's summary has other RTL than
+``HEAD``, and if a netlist test gives any verdict but PASS, so a test on the
+known-failures list fails it too. ``make synth`` must therefore be run first,
+on the same sources.
 
 The flow flattens the design, so the whole-design run cannot say where the
 cells sit. ``make synth-units`` therefore runs the same flow a second time with
-``keep_hierarchy`` set on the nine units that ``sd_top`` instantiates
-(``syn/keep_units.tcl``, sourced in the flow's canonicalize step). Everything
-below a unit is flattened into it, as in the whole run. Yosys ``stat`` is then
+``keep_hierarchy`` set on the nine units that the top instantiates, in
+``sd_top`` or in ``sd_delta`` (``syn/keep_units.tcl``, sourced in the flow's
+canonicalize step). Everything below a unit is flattened into it, as in the
+whole run. Yosys ``stat`` is then
 taken per module of that netlist and ``syn/units.py`` adds the cells, flops and
 macros of each unit group. The run fails if a unit is missing or if the groups
 do not add up to the whole netlist. Because no logic is optimized across a unit
-boundary, this netlist is slightly larger than the flat one, and the table below
-is meant for the share of each unit, not for the total.
+boundary, this netlist is slightly larger than the flat one, and the tables of
+units are meant for the share of each unit, not for the total.
 
 Results
 -------
@@ -66,42 +80,60 @@ Results
      - Cells
      - Flops
      - Macros
+     - Minutes
+     - Peak memory
    * - Rabin
-     - e7f0f2d
-     - +230.4 ps
+     - f13620d
+     - +224.1 ps
      - 0
-     - 458,927
+     - 457,929
      - 75,487
      - 20
+     - 28
+     - 1.9 GB
    * - Gear
-     - e7f0f2d
-     - +183.7 ps
+     - f13620d
+     - +210.1 ps
      - 0
-     - 456,803
+     - 459,835
      - 75,821
      - 27
+     - 26
+     - 1.8 GB
+   * - delta engine
+     - f13620d
+     - +185.9 ps
+     - 0
+     - 100,176
+     - 12,737
+     - 32
+     - 6
+     - 0.55 GB
 
-Figures are from ``make synth``. Cells include the macros. No path fails in
-either build. The sources of commit e7f0f2d are those of release 1.0. On a
-machine shared with two layout runs the Rabin run took 121 minutes and the
-Gear run 64 minutes, nearly all of it in ABC mapping, and each peaked at 1.9
-GB of memory. Before the index read ID pool and the record locator RAM (commit
-4268c66) the figures were +233.8 ps and 457,300 cells for Rabin, and +113.1 ps
-and 454,314 cells for Gear.
+Figures are from one ``make synth`` at commit f13620d, which passed in 61
+minutes on a machine shared with two layout runs. Cells include the macros. No
+path fails in any build. Minutes are those that ``syn/synth.sh`` writes to the
+summary. Peak memory is the resident size of the largest process (Yosys),
+sampled every 10 seconds, and ``/usr/bin/time`` around the whole ``make
+synth`` gives the same 1.9 GB for its largest process.
 
-In the Rabin build the worst path starts at the stream register of the first
+The ``sd_top`` sources of release 1.0 (commit e7f0f2d) gave +230.4 ps and
+458,927 cells in the Rabin build and +183.7 ps and 456,803 cells in the Gear
+build, with the same flops and macros as above. Since then the index queues a
+bucket write for W when its AW is loaded, and its idle bit is reset to 1. The
+flop counts are unchanged, and the cell counts moved by -998 (Rabin) and
++3,032 (Gear).
+
+In both builds the worst path starts at the stream register of the first
 staging stage (``u_staging.s1_stream_q``) and ends at a write data pin of a ring
-RAM (``wd_in``). It arrives at 1459 ps of the 1689 ps left after the macro's
-setup time. The stream register fans out through a chain of eleven buffers to
-the sixteen rings, and the last gate drives sixteen macro pins.
-
-In the Gear build the worst path runs inside dispatch, from the held tag flags
-(``u_staging.u_dispatch.held_tags_q``) to the token return register
-(``tok_return_q``), and arrives at 1521 ps of the 1705 ps available. At commit
-4268c66 the Gear build's worst path ran from the issue stage's stream register
-through the 64-bit Gear add into the hash register after loop stage 1, with
-+113.1 ps. That path is unchanged in the RTL and now has more slack than the
-dispatch path, because ABC maps the whole netlist afresh.
+RAM (``wd_in``). It arrives at 1465 ps (Rabin) and 1479 ps (Gear) of the 1689 ps
+left after the macro's setup time. The stream register fans out through a chain
+of twelve buffers to the sixteen rings, and the last gate drives sixteen macro
+pins. At e7f0f2d the Gear build's worst path ran inside dispatch instead, from
+the held tag flags (``u_staging.u_dispatch.held_tags_q``) to the token return
+register (``tok_return_q``), with +183.7 ps. That path is unchanged in the RTL,
+and in the new netlist it has at least the build's +210.1 ps. ABC maps the
+whole netlist afresh, so a change in the index can move paths elsewhere.
 
 The index's path from RLAST back to the AR register (a read ID returned at
 RLAST is taken by the next read in the same cycle) is timed in both netlists,
@@ -111,10 +143,11 @@ Cells per unit
 --------------
 
 The table gives the cells (macros included), flops and RAM macros of each unit
-group, from ``make synth-units``. Both builds have the RTL of release 1.0. The
-Rabin columns were run at commit e7f0f2d and the Gear columns at commit 0bfeee4,
-which adds the delta engine and two macro sizes to the one-port RAM wrapper that
-no RAM of ``sd_top`` uses. Staging and dispatch include the block builder and
+group of ``sd_top``, from ``make synth-units``. Both builds have the RTL of
+release 1.0, and the units were not counted again after the index changes of
+section Results. The Rabin columns were run at commit e7f0f2d and the Gear
+columns at commit 0bfeee4, which adds the delta engine and two macro sizes to
+the one-port RAM wrapper that no RAM of ``sd_top`` uses. Staging and dispatch include the block builder and
 the tag pool, the loop includes its byte steps, and registers include the
 counters.
 
@@ -200,7 +233,7 @@ counters.
      - 27
 
 The hierarchy-kept netlists have 2.6% (Rabin) and 3.0% (Gear) more cells than
-the flat ones of the same sources, and about 300 more flops, because constants
+the flat ones of release 1.0 (section Results), and about 300 more flops, because constants
 and unused outputs are no longer propagated across unit boundaries and equal
 logic in two units is no longer merged. The SHA-256 bank is the largest unit,
 with over a third of the cells and flops, and the staging and dispatch unit
@@ -216,7 +249,7 @@ Gear run took 38 minutes and peaked at 4.3 GB, in the ``stat`` step that reads
 the netlist back into Yosys.
 
 In the Gear build the units netlist has 13,686 more cells and 312 more flops
-than the flat one under Results. Matched by name against a flat netlist of the
+than the flat one of release 1.0. Matched by name against a flat netlist of the
 same sources, 262 of the extra flops are the record unit's registered digest and
 tag (``digest_data_q`` and ``digest_tag_q``). They load the SHA-256 bank's
 output under the same condition as the registers of the index's match stage
@@ -231,9 +264,9 @@ Netlist tests
 ``make netlist`` runs two tests on the netlist of ``make synth`` (the Rabin
 build unless ``NETLIST_BUILD=gear``, and ``NETLIST`` can name another netlist
 file): the reset check ``make netlist-x`` and the top-level test on the whole
-netlist, ``make netlist-test NETLIST_CELLS=liberty``. The RAM macros are
-simulated with our own models of the macros in ``dv/netlist``. The macro
-models follow the Liberty pins of each macro and the behaviour of the RTL's own
+netlist, ``make netlist-test NETLIST_CELLS=liberty``. ``make pnr`` runs it
+for both builds. The RAM macros are simulated with our own models of the
+macros in ``dv/netlist``. The macro models follow the Liberty pins of each macro and the behaviour of the RTL's own
 RAM models: read data holds while the macro is not enabled, is undefined after
 a write and, in the 1R1W register file, is undefined when the row being read is
 written in the same cycle. An unknown enable or address gives unknown read data
@@ -288,12 +321,12 @@ cases. The test is named with ``_liberty`` after the build
 the same suffix.
 
 The flat netlist of the whole block has over a million one-bit variables, and
-Verilator writes it as about 160 C++ files of functions with 10,000 to 20,000
-lines each. When the whole Rabin netlist of commit 4268c66 was built by
-``make netlist-test`` with the ``-O2`` of the RTL builds, g++ had finished
-none of its four compilation units after 17 minutes, nor at ``-O1`` after 20
-minutes. A single file takes 65 seconds at ``-O1`` and six seconds at ``-O0``, so the
-netlist build adds ``-CFLAGS -O0`` (``NETLIST_VFLAGS``), which only slows the
+Verilator writes it as 256 C++ files of 1.8 million lines in all, 76 of them
+over 10,000 lines (the Rabin build of f13620d). When the whole Rabin netlist of
+commit 4268c66 was built by ``make netlist-test`` with the ``-O2`` of the RTL
+builds, g++ had finished none of its four compilation units after 17 minutes,
+nor at ``-O1`` after 20 minutes. A single file takes 65 seconds at ``-O1`` and
+six seconds at ``-O0``, so the netlist build adds ``-CFLAGS -O0`` (``NETLIST_VFLAGS``), which only slows the
 simulation. ``NETLIST_VMEM`` caps the virtual memory of Yosys and Verilator
 (10,000,000 KiB unless set), so a build that outgrows its share of the machine
 fails instead of crowding other jobs. With the platform's cell models the whole
@@ -310,6 +343,10 @@ way, and the test is then named with ``_liberty`` after the unit
 Outcome
 ~~~~~~~
 
+The table gives the runs of ``make netlist NETLIST_BUILD=rabin`` and ``make
+netlist NETLIST_BUILD=gear`` on the netlists of ``make synth`` at commit
+f13620d (section Results), with seed 1.
+
 .. list-table::
    :header-rows: 1
 
@@ -319,58 +356,64 @@ Outcome
      - Compile
      - Run
    * - ``make netlist-x``
-     - Rabin, e7f0f2d
+     - Rabin, f13620d
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
-     - 1.2 min, 5.2 GB
-     - 4.6 min, 1.8 GB
-   * - ``make netlist-x``
-     - Gear, e7f0f2d
-     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
-     - 1.2 min, 5.2 GB
-     - 4.3 min, 1.8 GB
+     - 0.9 min, 5.2 GB
+     - 3.3 min, 1.8 GB
    * - ``make netlist-test NETLIST_CELLS=liberty``
-     - Rabin, e7f0f2d
-     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
-     - 4.7 min, 5.9 GB for the Liberty netlist, then 8.1 min in Verilator and 5.5 min in g++, 5.7 GB
-     - 23.8 min, 36 MB
-   * - ``make netlist-test NETLIST_CELLS=liberty``
-     - Gear, e7f0f2d
-     - not run, stopped in Verilator after 47 minutes at 5.7 GB, before any
-       C++ was written, to keep memory for two layout runs in detailed
-       routing
-     - 6.5 min, 5.8 GB for the Liberty netlist, Verilator not finished
-     -
+     - Rabin, f13620d
+     - pass, 83 chunks (61 new, 22 duplicate) in 278,645 cycles
+     - 2.6 min, 5.9 GB for the Liberty netlist, then 6.5 min in Verilator at
+       6.1 GB and 3.6 min in g++
+     - 7.5 min, 37 MB
    * - ``make netlist-x``
-     - Gear, 0bfeee4
+     - Gear, f13620d
      - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
-     - 1.4 min, 5.2 GB
-     - 4.3 min, 1.8 GB
+     - 1.0 min, 5.2 GB
+     - 3.8 min, 1.8 GB
    * - ``make netlist-test NETLIST_CELLS=liberty``
-     - Gear, 0bfeee4
-     - pass, 92 chunks (74 new, 18 duplicate) in 272,491 cycles
-     - 4.1 min, 5.8 GB for the Liberty netlist, then 7.4 min in Verilator and
-       12.0 min in g++, 6.0 GB
-     - 29.9 min, 37 MB
-   * - ``make netlist-test NETLIST_CELLS=liberty``
-     - Rabin, 4268c66
-     - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
-     - 4.5 min, 5.8 GB for the Liberty netlist, then 13.0 min, 6.0 GB
-     - 24.8 min, 35 MB
-   * - ``make netlist-x``
-     - Rabin, 4268c66
-     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
-     - 1.2 min, 5.2 GB
-     - 3.9 min, 1.8 GB
-   * - ``make netlist-x``
-     - Gear, 4268c66
-     - pass, no X or Z in 600 cycles (9 of the 10 outputs were X before reset)
-     - 1.3 min, 5.1 GB
-     - 4.7 min, 1.8 GB
-   * - ``make netlist-test``
-     - Rabin, 4268c66
-     - not run, Verilator stopped after 38 minutes
-     - more than 38 min, 4.9 GB
-     -
+     - Gear, f13620d
+     - pass, 92 chunks (74 new, 18 duplicate) in 272,492 cycles
+     - 3.2 min, 5.9 GB for the Liberty netlist, then 7.0 min in Verilator and
+       3.5 min in g++, 6.0 GB
+     - 14.5 min, 38 MB
+
+Compile figures are wall time and peak resident memory from ``/usr/bin/time``,
+on a machine shared with two layout runs, so wall times depend on the load of
+the machine. The peak memory of the Verilator build is Verilator's own,
+which stays resident while g++ runs two compile jobs of up to 1.9 GB each. In
+the Rabin build that left the machine with 1.5 GB free beside two layout runs
+in detailed routing, so we stopped Verilator once its C++ was written and
+finished g++ with ``make`` in the Verilator output folder, which frees
+Verilator's share. The test was then run with ``make netlist-test
+NETLIST_CELLS=liberty NETLIST_BUILD=rabin``, which found the simulator up to
+date. The Gear build ran through ``make netlist`` unchanged. The netlists ran
+at about 620 (Rabin) and 310 (Gear) cycles per second.
+
+Every record of the test is checked against the reference model, so a pass
+means the netlist cut, hashed and resolved every chunk as the specification
+requires. On the RTL of f13620d the same test and seed give the same 83 chunks
+in the same 278,645 cycles (``make top_rabin_single_random``, 14 seconds). The
+Gear test was not run on the RTL at this commit. At release 1.0 the counts were
+84 chunks in 274,003 cycles for Rabin (e7f0f2d) and 92 chunks in 272,491 cycles
+for Gear (0bfeee4). The testbench and the index RTL have both changed since.
+
+Two earlier runs explain the choice of simulator. With the platform's cell
+models, Verilator was still elaborating the whole Rabin netlist of commit
+4268c66 after 38 minutes (30 minutes of CPU time) at 4.9 GB, and the build was
+stopped. The unit harnesses below were run at the same commit. The ``sd_loop``
+netlist came from ``make synth-units``, and the ``sd_record`` netlist of that
+commit could not be used because it lacks the ``rec_evt_abort_stream`` port of
+the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Outcome
+     - Compile
+     - Run
    * - ``make netlist-unit``
      - Rabin, 4268c66, ``sd_loop``
      - fails, see below
@@ -386,51 +429,6 @@ Outcome
      - pass, 84 chunks (66 new, 18 duplicate) in 274,003 cycles
      - 9.0 min, 1.4 GB
      - 67 s
-   * - ``make netlist-unit NETLIST_CELLS=liberty``
-     - Rabin, 4268c66, ``sd_record``
-     - not run, the netlist lacks the ``rec_evt_abort_stream`` port of the current RTL
-     - stopped at elaboration
-     -
-
-The commit is that of the synthesized sources. Compile figures are wall time
-and peak resident memory from ``/usr/bin/time``, on a machine shared with two
-layout runs and other builds, so wall times are long. The whole-netlist
-Verilator build of commit 4268c66 spent 83 s elaborating, 354 s converting and
-295 s in g++ at ``-O0``. Its peak memory is Verilator's, which holds its model
-while g++ runs. For commit e7f0f2d the build was stopped in g++ when the
-machine ran short of memory, and g++ was finished with ``make`` in the
-Verilator output folder, which frees Verilator's share. The figures are read
-from the file times and ``ps`` for that run. With the platform's cell models,
-Verilator was still elaborating the netlist of commit 4268c66 after 38 minutes
-(30 minutes of CPU time) at 4.9 GB, and the build was stopped.
-
-The whole netlist of commit 4268c66 cannot run the current testbench, because
-its RTL predates the value of the ID register and the bring-up check fails on
-it. Its test was run from a copy of the sources of that commit, with the
-current ``dv/netlist`` and with the probe of the performance tests left out
-under ``SD_NETLIST`` as in the current testbench. It ran ``single_random`` with
-seed 1 at about 180 cycles per second. On the RTL of commit e7f0f2d, the same
-test and seed pass with the same 84 chunks in the same 274,003 cycles, in 22
-seconds or about 12,600 cycles per second (``make top_rabin_single_random``),
-and so does the Rabin netlist of that commit with the current testbench.
-
-The Gear netlist was synthesized again at commit 0bfeee4, in 40 minutes at 1.9
-GB. The sources of ``sd_top`` there are those of release 1.0 apart from two new
-branches in the one-port RAM wrapper for macro sizes of the delta engine, which
-``sd_top`` does not use, and the netlist has the same worst slack, cells, flops
-and macros as that of e7f0f2d. It passes the reset check, and ``single_random``
-with seed 1 passes on it (``netlist_gear_liberty_single_random``) with 92
-chunks (74 new, 18 duplicate) in 272,491 cycles, at about 150 cycles per
-second.
-
-The Verilator build of that netlist spent 86 s elaborating and 356 s
-converting, as long as the Rabin build of 4268c66, and 719 s in g++ at
-``-O0``. We added ``--stats`` and the stage messages to ``NETLIST_VFLAGS`` for
-this build to time each stage, and no stage took more than 39 s (the DFG
-synthesis, followed by the DFG peephole at 31 s). The netlist test needed no
-change to ``dv/netlist``. The build of e7f0f2d that was stopped after 47
-minutes had run beside two layout runs in detailed routing, and we did not
-reproduce its run time.
 
 The ``sd_loop`` harness fails. In cycle 341, within the first beats of the
 test, the staging checker reports that the stream's write pointer passed its
@@ -445,16 +443,22 @@ same unit netlist passes the same test, and seeds 2 and 3 pass as well.
 Delta engine
 ------------
 
-The delta engine is synthesized on its own with the same flow, config and SDC
-(``make synth-delta``, and ``make synth-units-delta`` with its units kept
-apart). Its RAMs map to 32 macros: eight ``fakeram7_256x256`` for the 64 KiB
+The delta engine is synthesized as a block of its own with the same flow,
+config and SDC, by ``make synth`` after the two builds of ``sd_top`` or alone by
+``make synth-delta`` (``make synth-units-delta`` keeps its units apart). Its RAMs map to 32 macros: eight ``fakeram7_256x256`` for the 64 KiB
 base buffer, eight ``fakeregfile_128x64`` for the 8 KiB target window and
 sixteen ``fakeram7_256x34`` for the anchor table.
 
-At commit 12fad7e, whose RTL is the current one, the whole engine meets 575
-MHz at the slow corner before placement with 183.8 ps of worst slack and no
-negative slack (``make synth-delta``). The units, kept apart (``make
-synth-units-delta``), were counted at commit b0420d4 and are listed below.
+At commit f13620d the whole engine meets 575 MHz at the slow corner before
+placement with +185.9 ps of worst slack and no negative slack, at 100,176
+cells, 12,737 flops and 32 macros (``make synth``, section Results). Its worst
+path runs from the clear flag of the anchor table (``u_table.tbl_clearing``)
+to the write enable (``we_in``) of its first bank macro and arrives at 1503 ps
+of the 1689 ps left after the macro's setup time. At commit 12fad7e the engine
+had +183.8 ps and 99,828 cells. The only change to its RTL since
+then is one flop in the anchor table, which opens the input port a cycle after
+the table clear. The units, kept apart (``make synth-units-delta``), were
+counted at commit b0420d4 and are listed below.
 Keeping them apart stops some optimization across their ports, so the sum is a
 little above the flat count.
 
@@ -513,25 +517,25 @@ little above the flat count.
      - 100,219
      - 12,738
      - 32
-   * - whole engine at 12fad7e (``make synth-delta``)
-     - 99,828
-     - 12,736
+   * - whole engine at f13620d (``make synth``)
+     - 100,176
+     - 12,737
      - 32
 
 No unit is above the 40,000 cells of a layout run. The engine as a whole is
 well above the 60,000 cells that its plan expected. Most of the difference is
 in two places. The anchor unit holds eight copies of the 256-word hash table
 as logic, one per byte lane, and the sketch holds twelve 32-bit constant
-multipliers. Between b0420d4 and 12fad7e only the register file changed (its
-setup decode is reset again), and the units were not counted again after that
-change.
+multipliers. Since b0420d4 only the register file (its setup decode is reset
+again) and the anchor table flop above have changed, and the units were not
+counted again after those changes.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
 
 The delta engine's netlist is checked in the same two ways as that of
-``sd_top`` (section Netlist tests), on the netlist of ``make synth-delta``
-(``DELTA_NETLIST`` can name another file). The RAM macros are simulated with
+``sd_top`` (section Netlist tests), on the netlist that ``make synth`` or
+``make synth-delta`` writes (``DELTA_NETLIST`` can name another file). The RAM macros are simulated with
 our models in ``dv/netlist``, which cover the base buffer's
 ``fakeram7_256x256``, the anchor table's ``fakeram7_256x34`` and the target
 window's ``fakeregfile_128x64``.
@@ -556,13 +560,38 @@ tests. The test is named ``netlist_delta_liberty_<test>``, and its simulator is
 built in ``netlist_delta_liberty`` in the build folder with the C++ at ``-O0``,
 as for ``sd_top``. ``DELTA_NETLIST_VMEM`` caps the virtual memory of Icarus,
 Yosys and Verilator (6,000,000 KiB unless set), and ``make delta-netlist`` runs
-the reset check and then the default test.
+the reset check and then the default test. ``make pnr`` runs ``make
+delta-netlist`` after the netlist tests of ``sd_top``.
 
-The netlist below is that of commit 1a3a743, whose delta RTL is that of
+The table gives the run of ``make delta-netlist`` on the netlist of ``make
+synth`` at commit f13620d, with seed 1. It passed in 4.2 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+     - Compile
+     - Run
+   * - ``make delta-netlist-x``
+     - pass, no X or Z in 600 cycles (5 of the 6 outputs were X before reset)
+     - 12 s, 1.1 GB
+     - 30 s, 0.4 GB
+   * - ``make delta-netlist-test``
+     - pass, 17 records and 17 deltas (46,743 delta bytes) in 84,748 cycles
+     - 36 s, 1.3 GB for the Liberty netlist, then 2.5 min, 1.3 GB in Verilator
+     - 24 s, 14 MB
+
+The records, deltas and cycles of ``identical`` are the same as on the netlist
+of commit 1a3a743 below.
+
+An earlier run covered every data, register and reset test on the netlist.
+
+Its netlist is that of commit 1a3a743, whose delta RTL is that of
 12fad7e. Commits 1a3a743, 0282b9f and 9ef9ba7 were made in a checkout whose
 history was not kept, and their netlist scripts and bench top were committed
-again in 2fc4bc5 and 43481ca, with the same delta RTL. Its synthesis gave the same 99,828 cells and +183.8 ps as above and
-took 7.6 minutes at 0.55 GB. Every test ran with seed 1 on the bench top that
+again in 2fc4bc5 and 43481ca, with the same delta RTL. Its synthesis gave the same 99,828 cells and +183.8
+ps as at 12fad7e and took 7.6 minutes at 0.55 GB. Every test ran with seed 1 on the bench top that
 was committed as 0282b9f, except ``identical``, ``edited``, ``backpressure``,
 ``overlap``, ``sizes``, ``delta_limit`` and ``anchor_lanes``, which ran on that
 of 9ef9ba7. The two differ only in how the cover tests are called.
