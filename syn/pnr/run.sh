@@ -50,7 +50,7 @@ delta_ingress       sd_delta_ingress    delta  40    -       -     -     -     -
 delta_anchor        sd_delta_anchor     delta  40    -       -     -     -     -  -
 delta_sketch        sd_delta_sketch     delta  40    -       -     -     -     -  -
 delta_table         sd_delta_table      delta  40    -       -     -     -     -  -
-delta_store         sd_delta_store      delta  40    -       25    100   10    -  -
+delta_store         sd_delta_store      delta  40    -       25    100   5     -  -
 delta_match         sd_delta_match      delta  40    -       -     -     -     -  -
 delta_emit          sd_delta_emit       delta  40    -       -     -     -     -  -
 delta_result        sd_delta_result     delta  40    -       25    -     -     -  -
