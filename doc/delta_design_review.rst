@@ -2,9 +2,11 @@ Delta engine design review
 ==========================
 
 Each row below is a failing case worked through the plan of the delta engine
-before design began (rows D1 to D8), or through the unit interfaces while the
-units were designed (rows U1 and U2). The design carries the fix. The last
-column names the tests that cover the case. Tests named ``delta_<name>`` are
+before design began (rows D1 to D8), through the unit interfaces while the
+units were designed (rows U1 and U2), or through the plan to lay the engine
+out unit by unit with the config and SDC of Stord-CDC's unit runs (rows L1 to
+L5). The design carries the fix where the row gives one. The last column
+names the tests or runs that cover the case. Tests named ``delta_<name>`` are
 top-level tests of ``sd_delta`` (``make delta_<name>``), and ``match_<name>``
 tests belong to the match unit bench (``make unit-delta-match``).
 
@@ -118,3 +120,64 @@ tests belong to the match unit bench (``make unit-delta-match``).
      - The store counts delta targets whose end entry has not been taken and
        holds the first beat of a base part until the count is zero.
      - ``delta_target_then_base``, ``delta_overlap``
+   * - L1
+     - The ready chain from the table's queue level through ``tbl_cand_valid``,
+       the match unit's idle, the store's ``st_ready``, the top's AND into
+       ``anc_ready`` and the anchor's ``ing_ready`` into an ingress flop
+       crosses five units and the top in one cycle. Before placement it takes
+       1,352 ps of the 1,739 ps period. Each unit run times only its own
+       segment against the 348 ps port budgets and shows 700 to 1,200 ps of
+       slack, while in the routed ``delta_ingress`` the last segment alone grew
+       by 303 ps. A chain from ``anc_pos`` through the store back to the
+       ingress has 379 ps of slack before placement.
+     - high, timing of the assembled engine unchecked
+     - None in this release. A skid buffer at the anchor's output would end
+       the chain at flops. The chain is listed in the README's known issues.
+     - ``make synth`` (whole engine, before placement, ideal clocks)
+   * - L2
+     - The same mechanism with more room: the match unit into
+       ``tbl_cand_ready`` and the table queue (685 ps of slack before
+       placement, of which the match segment takes 791 ps where the table run
+       assumes 348 ps), match into the emit unit and the result queue (923
+       ps), ``m_axis_result_tready`` through the result unit into the ingress
+       credits and the counters (890 ps), and the match unit's idle into the
+       register file (724 ps).
+     - medium, timing of the assembled engine unchecked
+     - None, listed with L1.
+     - ``make synth`` (whole engine)
+   * - L3
+     - ``delta_store`` stops in detailed placement. The macro placer walls the
+       sixteen macros in with 2 um halos and boxes one target window macro
+       into a corner, so 112 cells (its tie cells and resizer buffers) find no
+       legal site within the default 27 um. Every pin of the RAMs is on one
+       edge, and pin edges face each other across 4 um, so the clock buffers
+       of the macros sit far from their clock pins. With legalization mended,
+       the macro clocks arrive 260 ps after those of the flops that write
+       them, and hold repair after CTS stops at its buffer limit.
+     - high, run fails
+     - Legalization may move cells up to 100 um in this run, as in
+       ``staging``, and the macros keep 5 um halos (Layout, section Flow
+       settings).
+     - ``delta_store`` run of ``make pnr``
+   * - L4
+     - Hold repair meets its paths on estimated wires, and four Stord-CDC runs
+       lost 0.9 to 6.1 ps of hold to the extracted wires. The store's flops
+       drive 2,768 RAM macro pins, which ask for 50 ps of hold, with 8.2 ps of
+       BC hold slack before CTS, and the register file and the result unit
+       wire inputs straight into flops with negative hold before CTS.
+     - high, run fails
+     - ``delta_store``, ``delta_regs`` and ``delta_result`` keep the 25 ps
+       hold repair margin from their first run. ``delta_ingress``,
+       ``delta_table`` and ``delta_anchor`` passed without it.
+     - ``delta_store``, ``delta_regs`` and ``delta_result`` runs of ``make
+       pnr``
+   * - L5
+     - The engine's reset synchronizer and the reset net to its 12,736 flops
+       are laid out in no run, and ``make synth`` does not time recovery or
+       removal. The tightest hold check of ``delta_ingress`` is the removal
+       check at ``rst_n``.
+     - low, timing unchecked
+     - None. As in Stord-CDC (Design review, row P4) the reset distribution is
+       timed only inside each unit, from the unit's ``rst_n`` port. Listed in
+       the known issues.
+     - none

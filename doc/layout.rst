@@ -1,13 +1,15 @@
 Layout
 ======
 
-The block is laid out with the stock OpenROAD flow on ASAP7, at 575 MHz (1739
-ps) on one clock, and signed off at the slow (WC) and fast (BC) corners. Whole,
-the Rabin build synthesizes to 458,927 cells at the release sources (``make
-synth``), far past the limit of about 40,000 cells that we set for one run. We
-therefore lay it out unit by unit, and where a unit is still too large, at
-reduced sizes. ``make pnr`` runs every unit of the partition below one after
-the other, with one config and one SDC, and then checks every run.
+Both blocks are laid out with the stock OpenROAD flow on ASAP7, at 575 MHz
+(1739 ps) on one clock, and signed off at the slow (WC) and fast (BC) corners.
+Whole, the Rabin build of Stord-CDC synthesizes to 457,929 cells and the delta
+engine to 100,176 (``make synth`` at f13620d), far past the limit of 40,000
+cells for one run. We therefore lay both out unit by unit, and where a unit of
+Stord-CDC is still too large, at reduced sizes. ``make pnr`` runs every unit of
+the partition below one after the other, with one config and one SDC, checks
+every run, and then runs the netlist tests of both blocks on the netlists of
+``make synth`` (Synthesis). It fails when any run or test fails.
 
 Partition
 ---------
@@ -158,19 +160,87 @@ at 8 tags and 2 slots. The ``staging`` run therefore holds the rings, the
 space accounting, dispatch and the tag pool with a stand-in in place of the
 builder, and the builder is laid out in a run of its own at full size.
 
-Together the runs contain every module under ``rtl/``. Two pieces of glue are
-laid out only inside the full block. One is ``sd_top`` itself, which is wiring,
+Together the runs contain every module under ``rtl/``. Three pieces of glue are
+laid out only inside the full blocks. One is ``sd_top`` itself, which is wiring,
 the idle AND and the reset synchronizer, and the synchronizer is laid out in
 ``front``. The other is the top of ``sd_index`` (about 1,000 cells), which
 wires the entries to the compare, read, write and posting logic. The ports
 between dispatch and the builder are timed on both sides, but each side
 against a flop or a port budget, not against the other (see Staging without
-the builder).
+the builder). The third is ``sd_delta`` itself, which is wiring, three AND
+gates of ready and idle signals, and its own reset synchronizer (see Delta
+engine).
 
 The Gear build differs from the Rabin build only in the loop, the context's
 history and the register file's Gear table port. The loop is therefore laid
 out on both builds, ``regs`` on the Gear build and ``front`` on the Rabin
 build, whose context has the history.
+
+Delta engine
+------------
+
+The delta engine has no unit above 40,000 cells, so each of its nine units is
+laid out alone at full size, with the delta engine's own file list and only
+its three macro types in the flow (``fakeram7_256x256`` for the base buffer,
+``fakeregfile_128x64`` for the target window and ``fakeram7_256x34`` for the
+anchor table). The runs take the unit's RTL unchanged, and no harness is
+needed, because no delta unit has more than 630 port bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 10 54
+
+   * - Run
+     - Top module
+     - Cells
+     - Contains
+   * - ``delta_ingress``
+     - ``sd_delta_ingress``
+     - 3,217
+     - packing and framing of the input beats, result credits
+   * - ``delta_anchor``
+     - ``sd_delta_anchor``
+     - 23,196
+     - eight window hashes per beat and the anchor selection
+   * - ``delta_sketch``
+     - ``sd_delta_sketch``
+     - 22,765
+     - twelve features and their constant multipliers, three super-features
+   * - ``delta_table``
+     - ``sd_delta_table``
+     - 10,593
+     - anchor table of 4,096 entries in sixteen ``fakeram7_256x34``,
+       candidate queue, clear
+   * - ``delta_store``
+     - ``sd_delta_store``
+     - 8,950
+     - base buffer in eight ``fakeram7_256x256``, target window in eight
+       ``fakeregfile_128x64``
+   * - ``delta_match``
+     - ``sd_delta_match``
+     - 15,701
+     - ``sd_delta_match_read``, ``sd_delta_match_out``, cursor and compares
+   * - ``delta_emit``
+     - ``sd_delta_emit``
+     - 4,108
+     - byte packing of the delta
+   * - ``delta_result``
+     - ``sd_delta_result``
+     - 9,457
+     - ``sd_delta_result_fifo`` (three queues), the records
+   * - ``delta_regs``
+     - ``sd_delta_regs``
+     - 4,136
+     - ``sd_delta_regs_counter`` (nine 64-bit counters), APB decode
+
+The engine's top wires its units together, so some ready and valid chains
+cross several units in one cycle. The longest runs from the anchor table's
+queue level through the match unit, the store and the top's AND into the
+anchor and the ingress, and takes 1,352 ps of the period before placement.
+Each unit run times only its own part of such a chain against the port
+budgets, so the chains are timed whole only in ``make synth``, before
+placement (Delta engine design review, rows L1 and L2). The engine's reset
+synchronizer is in no run (row L5).
 
 Index harnesses
 ---------------
@@ -436,18 +506,23 @@ Flow settings
 command line, so every run uses the same settings:
 
 - ``CORNERS = WC BC`` with the NLDM libraries and the RAM macro libraries at
-  both corners, ``CORNER = WC`` for synthesis and repair;
+  both corners, ``CORNER = WC`` for synthesis and repair, and only the macros
+  of the block being laid out;
 - slang front end and ``-noabc`` synthesis, so adders are not mapped to ripple
   chains;
 - core utilization 40% and placement density 0.5 in every run but
   ``builder``, which is spread at 25% and 0.35 (the util and density columns
   of ``run.sh``), and macro halo 2 um (the pin-bound index sub-modules are
-  laid out in harnesses, so they need no larger die);
+  laid out in harnesses, so they need no larger die) in every run but
+  ``delta_store`` (see below);
 - last-gasp timing repair skipped to save run time, because a unit that
   misses is fixed in the RTL;
-- a hold repair margin of 25 ps (``HOLD_SLACK_MARGIN``) in ``loop_gear`` and
-  ``front``, whose earlier attempts missed hold at a RAM macro pin by a few
-  picoseconds (see Results). The flow uses the margin in the hold repair after
+- a hold repair margin of 25 ps (``HOLD_SLACK_MARGIN``) in ``loop_gear``,
+  ``front``, ``record``, ``index_rd_harness`` and ``loop_rabin``, whose
+  earlier attempts missed hold by 0.9 to 6.1 ps (see Results), and in
+  ``delta_store``, ``delta_regs`` and ``delta_result`` from their first run,
+  because they wire flops or inputs straight into flops or RAM macro pins
+  with little hold slack before CTS (Delta engine design review, row L4). The flow uses the margin in the hold repair after
   CTS and after global routing, so that repair overfixes hold by 25 ps on the
   estimated wires and keeps the headroom after detailed routing. The margin
   is set in the hold column of a run's line in ``run.sh``, and ``config.mk``
@@ -460,7 +535,17 @@ command line, so every run uses the same settings:
   left 32 cells (31 buffers and one flop of the stand-in's load chain)
   without a legal site in detailed placement and two clock buffers in CTS. ``syn/pnr/move_limit.tcl`` is sourced before detailed
   placement, CTS and global routing and gives every legalization the run's
-  limit.
+  limit. ``delta_store`` has the same limit, because its first attempt left
+  112 cells (the tie cells of a target window macro boxed into a corner, and
+  resizer buffers) without a site in detailed placement.
+- a macro halo of 5 um in ``delta_store`` (the halo column of ``run.sh``).
+  Every pin of its RAMs is on one edge, and with 2 um halos the macro placer
+  turned pin edges to face each other across 4 um. With 10 um halos it finds
+  no tiling of the die. The clock buffers of the
+  macros then sat far from their clock pins, the macro clocks arrived 260 ps
+  after those of the flops that write the macros, and hold repair after CTS
+  stopped at its buffer limit with 338 ps of hold still missing at the base
+  buffer's data pins.
 
 After the final report the flow sources ``syn/pnr/signoff.tcl``. It writes the
 worst setup and hold slack of each corner, recovery and removal included,
@@ -468,22 +553,32 @@ with extracted parasitics and propagated clocks, and counts the nets with two
 or more pins and no wire (clock and reset nets included, only the power grid
 is left out). It also runs OpenSTA's ``check_setup`` for unclocked registers,
 ports without a delay and combinational loops, and writes each problem it
-finds. The unrouted count is written last. The worst path of each check and
-corner goes to a second report for reading.
+finds. It lists every net driver that has loads but no extracted parasitics
+(the dummy loads of CTS left out), because a net missing from the SPEF would
+be timed with no wire at all. The unrouted count is written last. The worst
+path of each check and corner goes to a second report for reading.
 
 ``syn/pnr/check.py`` then reads the reports of each run and prints one line per
 run. A run passes only when the route metrics and the DRC report agree on zero
 router violations, no net is left without a wire, the worst setup and hold
 slack at WC and BC is zero or more (a slack printed as -0.00 counts as
 negative), both clocks are at 1739 ps, every port but the clock has a minimum
-and a maximum delay, and ``check_setup`` found nothing. A run also fails when a
+delay of 0 and a maximum delay of 347.8 ps against the clock and a reference
+pin, the routed constraints hold nothing else but the clock, the propagated
+clock and the false path from ``rst_async_n``, ``6_final.sdc`` equals the
+``6_1_fill.sdc`` that the final report timed, every driver has parasitics, and
+``check_setup`` found nothing. A run also fails when a
 report it reads is missing, cut short or has a line it cannot parse, when a
 step log shows an error or no elapsed time, when the final report was timed on
 global-route estimates instead of extracted parasitics, and when a report is
 older than ``commit.txt`` or than a report of an earlier step, which marks
 files left from an earlier run (run folders are therefore copied with
 ``cp -a``). The hold repair margin changes only repair, so the reported slack
-is always the one timed after routing. ``make pnr`` fails when any run fails.
+is always the one timed after routing. ``run.sh`` fails when a flow or a
+sign-off fails, whatever ``check.py`` finds, and ``make pnr`` fails when any
+run fails. Before the netlist tests it checks that the summary of each ``make
+synth`` build names a commit with the RTL of the checkout, and it fails on any
+netlist verdict but PASS, also one on the known-failures list.
 
 ``syn/pnr/run.sh -r`` writes the sign-off report of a finished run again from
 its routed design and extracted parasitics (``syn/pnr/signoff_final.tcl``),
@@ -494,22 +589,30 @@ written again that way, with the same slack as before and no problem found by
 ``index_probe``, ``index_wb``, ``regs`` and ``index_post_harness``) were signed
 off with the earlier form of the script, which counted only signal nets as
 unrouted and did not run ``check_setup``. Their run folders were not kept, so
-those two checks are not part of their pass.
-It takes hours and is not part of CI.
+those two checks are not part of their pass. The routed-constraint and
+parasitics checks came later still (commits 65d6a9f and 48cc9a4). Runs made
+before them in Results were checked without them, except ``delta_ingress``
+and ``index_rd_harness``, whose reports were written again at bad2776 and
+pass every check. ``make pnr`` takes hours and is not part of CI.
 
 Results
 -------
 
-The runs in the first table use the constraints of section Constraints. At
-commit e8443fa every unit in them has the RTL of release 1.0 (e7f0f2d). At
-d004fcf, 22f3d44 and 946334e the index write port carries its mend of commit
-78ae947, which only ``index_wr_harness`` contains, and the index's idle bit
-resets to idle (f5d21bb), which is in no run. ``index_wr_harness`` therefore
-has 499 cells more than at the release. Commit 946334e only adds the hold
-repair margin of ``record``. The figures are those printed by
-``syn/pnr/check.py``, slack is in picoseconds and includes recovery and
-removal, and the minutes are the step times of the flow added up, on a machine
-of 8 cores shared with simulations and a second layout.
+Every run in the table below uses the constraints of section Constraints, and
+together they cover every unit of both blocks. At commit e8443fa every
+Stord-CDC unit in them has the RTL of release 1.0 (e7f0f2d). From d004fcf on,
+the index write port carries its mend of commit 78ae947, which only
+``index_wr_harness`` contains (499 cells more than at the release), and the
+index's idle bit resets to idle (f5d21bb), which is in no run. Later commits
+change only ``syn/pnr``, documents and verification, so the RTL of every
+Stord-CDC run is that of the current sources. The delta engine's runs have its
+current RTL. The runs at c7a05cc come from one full ``make pnr`` of that
+commit on an 8-core machine, whose run folders are not kept here. Its other
+runs gave exactly the figures of the runs listed at earlier commits, as the
+flow is repeatable for the same sources and settings. The figures are those
+printed by ``syn/pnr/check.py``, slack is in picoseconds and includes recovery
+and removal, and the minutes are the step times of the flow added up, on a
+machine of 8 cores shared with simulations and a second layout.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +640,28 @@ of 8 cores shared with simulations and a second layout.
      - 0
      - 12
      - pass
+   * - ``loop_rabin``, first attempt
+     - f826e68
+     - 8,597
+     - 334.9
+     - -2.0
+     - 904.4
+     - -4.1
+     - 0
+     - 0
+     - 28
+     - fail, WC and BC hold
+   * - ``loop_rabin``, second attempt
+     - 475f97b
+     - 8,597
+     - 328.1
+     - 42.8
+     - 895.9
+     - 18.0
+     - 0
+     - 0
+     - 34
+     - pass, 25 ps hold margin
    * - ``loop_gear``
      - e8443fa
      - 10,026
@@ -548,6 +673,94 @@ of 8 cores shared with simulations and a second layout.
      - 0
      - 39
      - pass, 25 ps hold margin
+   * - ``front``
+     - 22f3d44
+     - 25,725
+     - 19.9
+     - 61.9
+     - 738.0
+     - 8.8
+     - 0
+     - 0
+     - 43
+     - pass, 25 ps hold margin
+   * - ``sha_bank``, 1 engine and 2 slots
+     - d004fcf
+     - 20,963
+     - 604.1
+     - 10.2
+     - 1047.5
+     - 3.1
+     - 0
+     - 0
+     - 53
+     - pass
+   * - ``index_match_harness``
+     - c7a05cc
+     - 30,954
+     - 426.5
+     - 20.9
+     - 762.8
+     - 1.1
+     - 0
+     - 0
+     - 55
+     - pass
+   * - ``index_rd_harness``, first attempt
+     - c7a05cc
+     - 21,727
+     - 283.5
+     - 7.1
+     - 703.4
+     - -0.9
+     - 0
+     - 0
+     - 37
+     - fail, BC hold
+   * - ``index_rd_harness``, second attempt
+     - b30b799
+     - 21,727
+     - 281.0
+     - 54.2
+     - 700.6
+     - 21.3
+     - 0
+     - 0
+     - 70
+     - pass, 25 ps hold margin
+   * - ``index_wr_harness``
+     - d004fcf
+     - 17,704
+     - 344.7
+     - 12.3
+     - 759.0
+     - 4.4
+     - 0
+     - 0
+     - 37
+     - pass
+   * - ``index_post_harness``
+     - c7a05cc
+     - 13,111
+     - 207.3
+     - 11.4
+     - 844.5
+     - 4.1
+     - 0
+     - 0
+     - 23
+     - pass
+   * - ``index_free``
+     - e8443fa
+     - 7,378
+     - 721.0
+     - 26.1
+     - 1077.4
+     - 10.4
+     - 0
+     - 0
+     - 14
+     - pass
    * - ``index_probe``
      - e8443fa
      - 1,921
@@ -570,51 +783,7 @@ of 8 cores shared with simulations and a second layout.
      - 0
      - 9
      - pass
-   * - ``index_free``
-     - e8443fa
-     - 7,378
-     - 721.0
-     - 26.1
-     - 1077.4
-     - 10.4
-     - 0
-     - 0
-     - 14
-     - pass
-   * - ``index_wr_harness``
-     - d004fcf
-     - 17,704
-     - 344.7
-     - 12.3
-     - 759.0
-     - 4.4
-     - 0
-     - 0
-     - 37
-     - pass
-   * - ``front``
-     - 22f3d44
-     - 25,725
-     - 19.9
-     - 61.9
-     - 738.0
-     - 8.8
-     - 0
-     - 0
-     - 43
-     - pass, 25 ps hold margin
-   * - ``sha_bank, 1 engine and 2 slots``
-     - d004fcf
-     - 20,963
-     - 604.1
-     - 10.2
-     - 1047.5
-     - 3.1
-     - 0
-     - 0
-     - 53
-     - pass
-   * - ``record, 8 tags, first attempt``
+   * - ``record``, 8 tags, first attempt
      - 22f3d44
      - 26,699
      - 626.4
@@ -625,7 +794,7 @@ of 8 cores shared with simulations and a second layout.
      - 0
      - 51
      - fail, WC and BC hold at an input into a flop
-   * - ``record, 8 tags, second attempt``
+   * - ``record``, 8 tags, second attempt
      - 946334e
      - 26,699
      - 627.4
@@ -636,17 +805,179 @@ of 8 cores shared with simulations and a second layout.
      - 0
      - 42
      - pass, 25 ps hold margin
+   * - ``builder``
+     - c7a05cc
+     - 32,384
+     - 63.1
+     - 15.9
+     - 780.8
+     - 4.8
+     - 0
+     - 0
+     - 46
+     - pass
+   * - ``staging``, 8 tags and 2 slots
+     - c7a05cc
+     - 33,924
+     - 119.1
+     - 6.2
+     - 780.0
+     - 0.8
+     - 0
+     - 0
+     - 75
+     - pass
+   * - ``delta_ingress``
+     - a26278e
+     - 3,217
+     - 718.6
+     - 18.4
+     - 959.2
+     - 10.3
+     - 0
+     - 0
+     - 14
+     - pass
+   * - ``delta_anchor``
+     - 48cc9a4
+     - 23,196
+     - 411.0
+     - 18.1
+     - 859.5
+     - 7.4
+     - 0
+     - 0
+     - 95
+     - pass
+   * - ``delta_sketch``
+     - a624d8b
+     - 22,765
+     - 33.8
+     - 6.7
+     - 726.6
+     - 10.2
+     - 0
+     - 0
+     - 48
+     - pass
+   * - ``delta_table``
+     - 48cc9a4
+     - 10,593
+     - 239.0
+     - 26.5
+     - 945.7
+     - 6.6
+     - 0
+     - 0
+     - 39
+     - pass
+   * - ``delta_store``, first attempt
+     - a26278e
+     - 8,950
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail, detailed placement
+   * - ``delta_store``, second attempt
+     - f826e68
+     - 8,950
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail, hold repair after CTS
+   * - ``delta_store``, third attempt
+     - 5230809
+     - 8,950
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail, macro placement
+   * - ``delta_store``, fourth attempt
+     - d77b7e0
+     - 8,950
+     - 436.7
+     - 60.3
+     - 772.1
+     - 29.2
+     - 0
+     - 0
+     - 105
+     - pass, 25 ps hold margin, 5 um halos
+   * - ``delta_match``
+     - f826e68
+     - 15,701
+     - 252.7
+     - 15.3
+     - 745.7
+     - 3.3
+     - 0
+     - 0
+     - 37
+     - pass
+   * - ``delta_emit``
+     - f826e68
+     - 4,108
+     - 414.8
+     - 16.4
+     - 751.3
+     - 5.1
+     - 0
+     - 0
+     - 10
+     - pass
+   * - ``delta_result``
+     - f826e68
+     - 9,457
+     - 673.3
+     - 46.7
+     - 983.7
+     - 22.3
+     - 0
+     - 0
+     - 24
+     - pass, 25 ps hold margin
+   * - ``delta_regs``
+     - f826e68
+     - 4,136
+     - 315.1
+     - 56.1
+     - 803.2
+     - 24.0
+     - 0
+     - 0
+     - 10
+     - pass, 25 ps hold margin
 
-The first ``record`` attempt missed hold by 6.1 ps at WC and 4.8 ps at BC on
-an input wired straight into a flop (``dsp_app0_offset[0]`` into
-``app0_offset_q[0]``), whose clock arrived 14.5 ps after the reference flop's.
-Hold repair had met the path on the estimated wires, and the extracted wires
-took the margin back, as in ``loop_gear`` and ``front`` before. The second
-attempt keeps a hold repair margin of 25 ps and passes.
+Five runs missed hold in an attempt without the 25 ps hold repair margin, by
+0.9 to 6.1 ps. The first ``record`` attempt missed on an input wired straight
+into a flop (``dsp_app0_offset[0]`` into ``app0_offset_q[0]``), whose clock
+arrived 14.5 ps after the reference flop's. Hold repair had met the path on the
+estimated wires, and the extracted wires took the margin back, as in
+``loop_gear`` and ``front`` before. ``index_rd_harness`` and ``loop_rabin``
+missed the same way, and their second attempts, like that of ``record``, keep
+the margin and pass.
 
-A run that is not in this table has not been made at the current constraints
-(section Not run). Its figures in the table of earlier runs below do not
-sign off hold at the unit boundaries.
+``delta_store`` needed four attempts (Flow settings). The first stopped in
+detailed placement with 112 cells left without a site. The second, with a
+move limit of 100 um and the hold margin, was placed, but after CTS the clocks
+of the base buffer macros arrived 260 ps after those of the flops that write
+them. Hold repair inserted 3,443 buffers, reached its buffer limit and stopped
+with the worst hold slack at -292.7 ps. The third asked for 10 um halos, for
+which the macro placer found no tiling of the die. The fourth keeps 5 um halos.
+It passes, with the macro clocks within reach of hold repair and every
+net routed.
 
 Runs with the earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1125,11 +1456,9 @@ hold buffers after CTS, had 150.7 ps of WC setup slack on the global-routing
 estimates, and entered detailed routing. At 40% of the first pass, after 22
 minutes, the router held 18.3 GB with 2,439 violations open, more than any
 other run, and it would have run the machine out of memory beside a second
-layout, so we stopped it. Staging has had its two attempts and is a miss at
-this size. Its memory points at the wall of rings over a small die. The
-rings could be placed by hand in columns with routing channels between them,
-or the run could be made with fewer streams (a smaller ``SD_NUM_STREAMS`` in
-its sizes column). Neither has been tried.
+layout, so we stopped it. Both attempts were made beside a second layout and
+with the earlier constraints. The run with the same settings at the current
+constraints passes (``staging`` at c7a05cc in the first table of Results).
 
 The ``index_match``, ``index_rd``, ``index_wr`` and ``index_post`` attempts
 laid out the index sub-modules alone, with the index's internal buses as
@@ -1150,22 +1479,13 @@ which has not been done.
 Not run
 -------
 
-At the current constraints the runs ``loop_rabin``, ``index_post_harness``,
-``index_rd_harness`` and ``builder`` have not been made, and their passes in
-the table of earlier runs do not sign off hold at the unit boundaries. At most
-two runs fit on the machine at a time, for memory, and the places went first
-to the units on the Gear table path (``regs``, ``loop_gear``), to the index
-write port whose RTL changed, to the small index units and to ``front``,
-``sha_bank`` and two ``record`` attempts. ``index_rd_harness`` was started at
-d004fcf and was still in detailed routing when the results were recorded.
-
-The run ``index_match_harness`` (30,954 cells) has never been made. Its cell
-count in the partition table comes from the flow's synthesis step alone (the
-``-s`` option of ``syn/pnr/run.sh`` stops there), so it elaborates and
-synthesizes, but nothing past synthesis has been measured for it.
-``staging`` is a miss after two attempts with the earlier constraints and has
-not been tried again. As a first reading of the largest logic, the
-synthesized netlist of one ``sd_sha_engine`` has a worst setup slack of +922
-ps at WC before placement, with ideal clocks and no wires, and the whole
-design has +230.4 ps (Rabin) and +183.7 ps (Gear) at the slow corner before
-placement (``make synth`` at the release RTL).
+No block is laid out whole, so the paths between units are timed at their
+port budgets in the unit runs and whole only in ``make synth``, before
+placement (section Constraints, and the Delta engine design review, rows L1
+and L2). Each run in Results was last made at the commit it names. The runs
+at c7a05cc and earlier were not made again after ``config.mk`` began to take
+the macro list per block and the halo per run, which give every Stord-CDC run
+the same flow settings as before, and after ``check.py`` and ``signoff.tcl``
+gained the checks of the routed constraints and the parasitics. A plain
+``make pnr`` of one commit, from the first run to the netlist tests, has not
+been run since those changes.

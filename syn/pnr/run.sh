@@ -28,7 +28,7 @@ root=$(realpath "$(dirname "$0")/../..")
 # every pin on one edge, and with 2 um halos the placer turned pin edges to
 # face each other across 4 um, too narrow for the clock buffers of the macros,
 # whose clocks then arrived 260 ps after their data flops' and failed hold by
-# 338 ps after CTS.
+# 338 ps after CTS. At 10 um the macro placer finds no tiling of the die.
 # run               top module          build  util  density hold  move  halo  sizes  stand-in
 runs="
 loop_rabin          sd_loop             rabin  40    -       25    -     -     -  -

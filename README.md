@@ -88,10 +88,10 @@ the unrelated S-Lang library and its Yosys has no `read_slang`.
 | `make delta-netlist` | the delta engine's netlist tests: reset from X in Icarus, and `identical` on the netlist with Liberty cell functions (`DELTA_NETLIST_TEST` names another) |
 | `make coverage-delta` | line, branch and toggle coverage of the delta engine per unit and its cover points, fails below 90% of lines or branches |
 | `make cutcheck` | the model's cuts of a data file against a cut list (see Known issues) |
-| `make synth` | ASAP7 synthesis of both builds (`SD_BUILD=rabin` or `gear` for one) and slow-corner timing |
+| `make synth` | ASAP7 synthesis of both builds and the delta engine (`SD_BUILD=rabin`, `gear` or `delta` for one) and slow-corner timing |
 | `make synth-delta`, `make synth-units-delta` | the same for the delta engine, whole and with its units kept apart |
 | `make synth-units` | the same with the units kept apart, for the cells per unit |
-| `make pnr` | unit-by-unit layout on ASAP7, checked at the WC and BC corners (Layout) |
+| `make pnr` | unit-by-unit layout of both blocks on ASAP7, checked at the WC and BC corners (Layout), then `make netlist` for both builds and `make delta-netlist`, on the netlists of `make synth` |
 | `make netlist` | netlist tests: reset from X in Icarus, and `single_random` on the whole netlist with Liberty cell functions |
 | `make model` | Murphi models of the index protocol |
 | `make help` | these targets, the options and the test names |
@@ -127,9 +127,10 @@ APB access after reset (commit f5d21bb). The ID register (0x000) still reads
 since the release add the delta engine and two macro sizes for it in
 `rtl/common/sd_ram_1p.v`, which no RAM of `sd_top` uses, and otherwise change
 only documents, verification and layout scripts. The block has every feature
-of the specification, and no test or run shows data corruption or a hang. Its
-sign-off is not complete: the layout runs and checks listed under Known
-issues were not made or missed their figures.
+of the specification, and no test or run shows data corruption or a hang.
+Every unit of both blocks is laid out and passes, but the paths between units
+are not timed in any layout, and the checks listed under Known issues were not
+made.
 
 ## Measured results
 
@@ -162,67 +163,83 @@ rarely leave a digest waiting at the port.
 
 | Check | Result | Make target | Commit |
 | --- | --- | --- | --- |
-| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares, delta planted faults) | pass, 3,874 s beside two layout runs, 16,197 s of CPU | `.ci/run` | e1ca173 |
-| test | 276 passed, 0 failed, in 671 s within `.ci/run` on a clean clone, beside two layout runs | `make test` | e1ca173 |
+| CI on a clean clone with an empty HOME (lint, elab, test, formal, coverage, mutant shares, delta planted faults) | pass, 4,405 s beside two layout runs, 19,402 s of CPU | `.ci/run` | c7f4633 |
+| test | 276 passed, 0 failed, in 734 s within `.ci/run` on a clean clone, beside two layout runs | `make test` | c7f4633 |
 | formal | 11 proofs passed | `make formal` | e42c230 |
-| formal, both blocks | 11 and 13 proofs passed, in 78 s within `.ci/run` | `make formal formal-delta` | e1ca173 |
-| coverage of sd_top | pass, in 627 s within `.ci/run` | `make coverage` | e1ca173 |
+| formal, both blocks | 11 and 13 proofs passed, in 108 s within `.ci/run` | `make formal formal-delta` | c7f4633 |
+| coverage of sd_top | pass, in 640 s within `.ci/run` | `make coverage` | c7f4633 |
 | planted faults, whole table | 29 killed, 1 waived (m03) | `make mutants` | c06ad5f |
-| planted faults, CI shares | 29 killed (m03, waived, is not in the shares), and the 27 delta planted faults of CI killed | `.ci/run` | e1ca173 |
+| planted faults, CI shares | 29 killed (m03, waived, is not in the shares), and the 27 delta planted faults of CI killed | `.ci/run` | c7f4633 |
 | Murphi models of the index protocol | 6 model runs and 5 counterexample runs as expected, under five minutes of CPU per thread each | `make model` | 13bcd1d |
 | seed sweep, 28 random tests on seeds 2 to 14 and 2 more on seeds 2 to 6, both builds | 748 runs passed | `make sweep` | 1fb3697 |
 | seed sweep, 18 later tests on seeds 2 to 6 and 28 tests on seeds 15 to 20, both builds | 516 runs passed | `make sweep` | da2eb41 |
 | delta seed sweep, 74 random tests on seeds 2 to 44 | 3,182 runs passed | `make sweep-delta` | f47ee03 |
 
-`make synth` maps each whole build to ASAP7 with the stock OpenROAD flow and
-times the netlist with OpenSTA at the slow corner and 575 MHz, before
-placement, on data pins only. Synthesis gives the paths and the
-cells and flops per unit (`make synth-units`).
+`make synth` maps each whole build of `sd_top` and the delta engine to ASAP7
+with the stock OpenROAD flow and times the netlist with OpenSTA at the slow
+corner and 575 MHz, before placement, on data pins only. Synthesis gives the
+paths and the cells and flops per unit (`make synth-units`).
 
 | Build | Commit | Worst slack | Cells | Flops | RAM macros |
 | --- | --- | --- | --- | --- | --- |
-| Rabin | e7f0f2d | +230.4 ps | 458,927 | 75,487 | 20 |
-| Gear | e7f0f2d | +183.7 ps | 456,803 | 75,821 | 27 |
+| Rabin | f13620d | +224.1 ps | 457,929 | 75,487 | 20 |
+| Gear | f13620d | +210.1 ps | 459,835 | 75,821 | 27 |
+| delta engine | f13620d | +185.9 ps | 100,176 | 12,737 | 32 |
 
-`make pnr` lays the block out unit by unit with the partition and constraints
-of Layout and checks every run at the WC and BC corners. Every unit port is
-timed against the clock as it arrives at a flop of the unit, with minimum
+`make pnr` lays both blocks out unit by unit with the partition and
+constraints of Layout (at reduced sizes where a unit of `sd_top` is past
+40,000 cells) and checks every run at the WC and BC corners. Every unit port
+is timed against the clock as it arrives at a flop of the unit, with minimum
 delays of 0 on both sides of a boundary, so the two runs of a boundary path
 claim no hold delay that the path does not have (Layout, section
-Constraints). The runs below use these constraints. At e8443fa their units
-have the RTL of release 1.0, and at d004fcf, 22f3d44 and 946334e the mended
-index write port, which only `index_wr_harness` contains. Slack is in picoseconds, and
-minutes are the step times of the flow added up, on a machine shared with
-simulations and a second layout.
+Constraints). The table gives the last attempt of each run. Earlier attempts
+and their causes are in Layout, section Results. The runs at c7a05cc are from
+one full `make pnr` of that commit. The RTL of every `sd_top` run is that of
+the current sources, and later commits change only the settings of the runs
+named with their own commit. Slack is in picoseconds, and minutes are the step
+times of the flow added up, on a machine shared with simulations and a second
+layout.
 
 | Run | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `regs` | e8443fa | 7,436 | 542.9 | 4.7 | 827.3 | 1.6 | 0 | 0 | 12 | pass |
+| `loop_rabin` | 475f97b | 8,597 | 328.1 | 42.8 | 895.9 | 18.0 | 0 | 0 | 34 | pass, 25 ps hold margin |
 | `loop_gear` | e8443fa | 10,026 | 66.4 | 50.8 | 776.9 | 22.9 | 0 | 0 | 39 | pass, 25 ps hold margin |
-| `index_probe` | e8443fa | 1,921 | 769.7 | 13.7 | 918.9 | 8.4 | 0 | 0 | 8 | pass |
-| `index_wb` | e8443fa | 1,472 | 805.1 | 16.3 | 980.4 | 7.3 | 0 | 0 | 9 | pass |
-| `index_free` | e8443fa | 7,378 | 721.0 | 26.1 | 1077.4 | 10.4 | 0 | 0 | 14 | pass |
-| `index_wr_harness` | d004fcf | 17,704 | 344.7 | 12.3 | 759.0 | 4.4 | 0 | 0 | 37 | pass |
 | `front` | 22f3d44 | 25,725 | 19.9 | 61.9 | 738.0 | 8.8 | 0 | 0 | 43 | pass, 25 ps hold margin |
 | `sha_bank`, 1 engine and 2 slots | d004fcf | 20,963 | 604.1 | 10.2 | 1047.5 | 3.1 | 0 | 0 | 53 | pass |
-| `record`, 8 tags, first attempt | 22f3d44 | 26,699 | 626.4 | -6.1 | 1007.2 | -4.8 | 0 | 0 | 51 | fail, WC and BC hold at an input into a flop |
-| `record`, 8 tags, second attempt | 946334e | 26,699 | 627.4 | 38.9 | 1008.6 | 21.2 | 0 | 0 | 42 | pass, 25 ps hold margin |
+| `index_match_harness` | c7a05cc | 30,954 | 426.5 | 20.9 | 762.8 | 1.1 | 0 | 0 | 55 | pass |
+| `index_rd_harness` | b30b799 | 21,727 | 281.0 | 54.2 | 700.6 | 21.3 | 0 | 0 | 70 | pass, 25 ps hold margin |
+| `index_wr_harness` | d004fcf | 17,704 | 344.7 | 12.3 | 759.0 | 4.4 | 0 | 0 | 37 | pass |
+| `index_post_harness` | c7a05cc | 13,111 | 207.3 | 11.4 | 844.5 | 4.1 | 0 | 0 | 23 | pass |
+| `index_free` | e8443fa | 7,378 | 721.0 | 26.1 | 1077.4 | 10.4 | 0 | 0 | 14 | pass |
+| `index_probe` | e8443fa | 1,921 | 769.7 | 13.7 | 918.9 | 8.4 | 0 | 0 | 8 | pass |
+| `index_wb` | e8443fa | 1,472 | 805.1 | 16.3 | 980.4 | 7.3 | 0 | 0 | 9 | pass |
+| `record`, 8 tags | 946334e | 26,699 | 627.4 | 38.9 | 1008.6 | 21.2 | 0 | 0 | 42 | pass, 25 ps hold margin |
+| `builder` | c7a05cc | 32,384 | 63.1 | 15.9 | 780.8 | 4.8 | 0 | 0 | 46 | pass |
+| `staging`, 8 tags and 2 slots | c7a05cc | 33,924 | 119.1 | 6.2 | 780.0 | 0.8 | 0 | 0 | 75 | pass |
+| `delta_ingress` | a26278e | 3,217 | 718.6 | 18.4 | 959.2 | 10.3 | 0 | 0 | 14 | pass |
+| `delta_anchor` | 48cc9a4 | 23,196 | 411.0 | 18.1 | 859.5 | 7.4 | 0 | 0 | 95 | pass |
+| `delta_sketch` | a624d8b | 22,765 | 33.8 | 6.7 | 726.6 | 10.2 | 0 | 0 | 48 | pass |
+| `delta_table` | 48cc9a4 | 10,593 | 239.0 | 26.5 | 945.7 | 6.6 | 0 | 0 | 39 | pass |
+| `delta_store` | d77b7e0 | 8,950 | 436.7 | 60.3 | 772.1 | 29.2 | 0 | 0 | 105 | pass, 25 ps hold margin, 5 um halos |
+| `delta_match` | f826e68 | 15,701 | 252.7 | 15.3 | 745.7 | 3.3 | 0 | 0 | 37 | pass |
+| `delta_emit` | f826e68 | 4,108 | 414.8 | 16.4 | 751.3 | 5.1 | 0 | 0 | 10 | pass |
+| `delta_result` | f826e68 | 9,457 | 673.3 | 46.7 | 983.7 | 22.3 | 0 | 0 | 24 | pass, 25 ps hold margin |
+| `delta_regs` | f826e68 | 4,136 | 315.1 | 56.1 | 803.2 | 24.0 | 0 | 0 | 10 | pass, 25 ps hold margin |
 
-Runs made with the earlier port budgets, which do not sign off hold at the
-unit boundaries, are kept with their figures in Layout, section Results.
-
-`make netlist` checks the synthesized netlists. Started from X in Icarus with
-the platform's cell models, each build's whole netlist leaves reset with every
-control output known in each of the 600 cycles after the synchronized release
-(`make netlist-x`, both builds pass at e7f0f2d, and the Gear build again at
-0bfeee4). The top-level test `single_random` with seed 1, in which every
-record is checked against the reference model, passes in Verilator on the
-whole netlist of each build with cell functions read from the ASAP7 Liberty
-files (`make netlist-test NETLIST_CELLS=liberty`). The Rabin netlist of
-e7f0f2d passes with 84 chunks in 274,003 cycles, and the Gear netlist of
-0bfeee4, whose `sd_top` sources differ from e7f0f2d only by two unused macro
-sizes in `sd_ram_1p`, with 92 chunks in 272,491
-cycles. The test runs at about 150 to 190 cycles per second.
+`make netlist` checks the synthesized netlists of `sd_top`, and `make
+delta-netlist` that of the delta engine, both run by `make pnr`. Started from
+X in Icarus with the platform's cell models, each whole netlist leaves reset
+with every control output known in each of the 600 cycles after the
+synchronized release (`make netlist-x` for both builds and `make
+delta-netlist-x`, all passing at f13620d). With cell functions read from the
+ASAP7 Liberty files, the top-level test `single_random` with seed 1, in which
+every record is checked against the reference model, passes in Verilator on
+the Rabin netlist with 83 chunks in 278,645 cycles (the same chunks and cycles
+as the RTL) and on the Gear netlist with 92 chunks in 272,492 cycles, and the
+delta engine's test `identical` passes on its netlist with 17 records and 17
+deltas in 84,748 cycles (`make netlist-test NETLIST_CELLS=liberty`, `make
+delta-netlist-test`, at f13620d, whose RTL is the current one).
 
 ## Delta engine
 
@@ -279,8 +296,10 @@ ready.
 | one substituted byte in a random 8 KiB target, instructions | exactly 3 | 3 in 16 of 16 jobs | `make delta_substitution` |
 | random 8 KiB pairs with 1% edits that share a super-feature, C model alone | most | 60 of 100 | `make delta_model_selftest` |
 | top-level tests, match unit bench and model self-test | all pass | 71 verdicts, all PASS | the `delta_*` and `unit-delta-match` targets of `make test` |
-| worst slack, slow corner, 575 MHz, before placement | at least 0 | +183.8 ps (commit 12fad7e) | `make synth-delta` |
-| cells, whole engine | near 60,000 (plan) | 99,828, with 12,736 flops and 32 RAM macros (commit 12fad7e) | `make synth-delta` |
+| worst slack, slow corner, 575 MHz, before placement | at least 0 | +185.9 ps (commit f13620d) | `make synth` |
+| cells, whole engine | near 60,000 (plan) | 100,176, with 12,737 flops and 32 RAM macros (commit f13620d) | `make synth` |
+| layout of every unit, WC and BC, no negative slack, no DRC violation, every net routed | pass | all nine units pass (commits a26278e to d77b7e0) (Layout, section Results) | `make pnr` |
+| netlist from X and `identical` on the netlist | pass | pass (commit f13620d) | `make delta-netlist` |
 | largest unit | at most 40,000 cells | anchor unit, 23,387 (commit b0420d4) | `make synth-units-delta` |
 
 
@@ -315,40 +334,47 @@ ready.
   write-back does (`make top_rabin_inflight_spill16`,
   `make top_rabin_inflight_spill4`, `make top_rabin_inflight_spill1` and the
   same for `top_gear_`, seed 1; Design review, row L2).
-- Layout is incomplete. At the current port budgets (Layout, section
-  Constraints) the runs in Sign-off runs pass, `record` at its second
-  attempt. The runs `loop_rabin`, `index_post_harness`, `index_rd_harness`
-  and `builder` have not been made at these budgets. They passed with the earlier
-  budgets, which do not sign off hold at the unit boundaries (Layout, section
-  Results), and `loop_rabin` and `index_post_harness` also with an earlier
-  form of the sign-off script, without `check_setup`.
-  `index_match_harness` (30,954 cells) has never been laid out, and `staging`
-  is a miss after two attempts with the earlier budgets. In its first attempt
-  legalization failed over the wall of ring macros. In its second, with a
-  move limit of 100 um, the router held 18.3 GB with 2,439 violations open at
-  40% of the first pass and was stopped, because it would have run the
-  machine out of memory beside a second layout. At most two runs fit on the
-  machine at a time. `sha_bank` is laid out at one engine and its two slots
-  (20,963 cells), the piece that the bank repeats, because at two engines and
-  four slots it did not finish detailed routing at 14.1 GB. The `staging` run
-  holds the rings, dispatch and the tag pool with a stand-in for the block
-  builder (33,924 cells), and the builder has a run of its own. The
-  `sd_index` and `sd_top` glue is laid out only within the whole block.
+- Every run of both blocks passes at its last attempt (Layout, section
+  Results). Five runs needed the 25 ps hold repair margin after missing hold
+  by 0.9 to 6.1 ps without it, and `delta_store` needed a legalization move
+  limit of 100 um and 5 um macro halos after three failed attempts.
+- `sha_bank` is laid out at one engine and its two slots (20,963 cells), the
+  piece that the bank repeats, because at two engines and four slots it did
+  not finish detailed routing at 14.1 GB. The `staging` run holds the rings,
+  dispatch and the tag pool with a stand-in for the block builder (33,924
+  cells), and the builder has a run of its own. The `sd_index`, `sd_top` and
+  `sd_delta` glue is laid out only within the whole blocks, and no assembled
+  block is laid out. A plain `make pnr` runs every layout one after the other
+  and then the netlist tests. It has not been run from end to end at one
+  commit. Its runs were made at the commits of the table in Measured results,
+  and the figures of its runs at c7a05cc were printed by the `check.py` of
+  that commit, before the checks of the routed constraints and the
+  parasitics were added, and were not checked again.
 - The unit runs sign off hold at a boundary only up to the skew between the
   clock trees of the two units, which no unit run can see. The margin is the
   sender's clock-to-Q delay less the receiver's hold time, about 22 ps at BC
-  (Design review, row P3). There is no layout of the assembled block, so
-  hold across unit boundaries at BC is not timed there.
+  (Design review, row P3). There is no layout of an assembled block, so
+  hold across unit boundaries at BC is not timed there. The same holds for
+  the delta engine.
 - The setup budget of the unit runs gives each side of a boundary 80% of the
   period, so a path with deep logic on both sides of a boundary passes both
   runs and fails in the block (Design review, row P2). No run checks for such
   paths. `make synth` times the whole block flat, across unit boundaries, but
-  before placement and without wires.
+  before placement and without wires. In the delta engine such chains are
+  concrete: a ready chain from the anchor table through the match unit, the
+  store and the top's AND into the anchor and an ingress flop crosses five
+  units in one cycle and takes 1,352 ps of the 1,739 ps period before
+  placement, and four more chains have 685 to 923 ps of slack there (Delta
+  engine design review, rows L1 and L2). They are not cut by flops in this
+  release.
 - The reset from the top's synchronizer flop to the other units is timed in
   no run, because it is not a port of the `front` harness and `make synth`
-  times data pins only (Design review, row P4).
-- `make synth`, `make synth-units` and `make netlist` have not been run on the
-  mended index write port. Their figures are those of the release RTL.
+  times data pins only (Design review, row P4). The delta engine's
+  synchronizer and its reset net are in no run at all (Delta engine design
+  review, row L5).
+- `make synth-units` and `make synth-units-delta` have not been run on the
+  current RTL. Their cells per unit (Synthesis) are those of the release RTL
+  and of commit b0420d4.
 - The block builder is 32,384 cells with only 2,687 flops and no per-slot
   block buffer. Each of its 16 slots looks up its stream's staged byte pointer
   and final sequence from all 16 streams every cycle, which takes 8,881 cells,
@@ -362,9 +388,8 @@ ready.
   drive and capture those buses with flops, at 191 to 466 pins and 13,111 to
   30,954 cells. The harness timing on those buses is flop to flop inside one
   die, not held to the 20% port budget of the other runs, so the paths between
-  the sub-modules are timed only in `make synth`. Of the four harness runs
-  `index_post_harness`, `index_wr_harness` and `index_rd_harness` have been
-  laid out, and all three pass.
+  the sub-modules are timed only in `make synth`. All four harness runs
+  pass.
 - The platform's flop models do not simulate correctly in Verilator 5.052,
   which runs their sequential UDP tables with blocking assignments, so
   `netlist_rabin_sd_loop_single_random` fails and is listed, while every
@@ -410,15 +435,14 @@ ready.
   unique chunks at 8 bytes per cycle, is not built. The delta engine was built
   first, and the compressor is the next companion block. It has no plan or RTL
   yet.
-- Delta engine: the whole engine synthesizes to 99,828 cells, well above the
+- Delta engine: the whole engine synthesizes to 100,176 cells, well above the
   60,000 cells that its plan expected (Synthesis, section Delta engine). The
   anchor unit's eight copies of the hash table in logic and the sketch's twelve
   constant multipliers take most of it. No unit is above the 40,000 cells of a
   layout run.
-- Delta engine: it has not been laid out (`make pnr` has no run of it). Its
-  netlist passes the reset check and every data, register and reset test with
-  the Liberty cell functions (Synthesis, section Delta engine), but not the
-  performance and cover tests, and that run is not in CI.
+- Delta engine: its netlist passes the reset check and `identical` with the
+  Liberty cell functions in `make pnr` (Synthesis, section Delta engine), but
+  not the performance and cover tests, and that run is not in CI.
 - Delta engine: its coverage (`make coverage-delta`, Code coverage, section
   Delta engine) is not in CI. One of its code points, the saturation of a
   part length at 2^32 - 1, needs a part of 4 GiB and is counted as missed.
@@ -470,8 +494,8 @@ ready.
   from the include `rtl/include/sd_delta_regs.vh`, so a wrong constant there
   would pass them. The first-access tests type the values in from the
   register map.
-- The CI time has not been measured on an idle machine. At e1ca173
-  `.ci/run` took 3,874 s beside two layout runs on 8 cores (test 671 s,
-  formal 78 s, coverage 627 s, mutants 435 s, delta planted faults 2,029 s)
-  and 16,197 s of CPU, so the aim of half an hour is missed. The delta planted
-  faults take most of it, each about 270 s there.
+- The CI time has not been measured on an idle machine. At c7f4633
+  `.ci/run` took 4,405 s beside two layout runs on 8 cores (test 734 s,
+  formal 108 s, coverage 640 s, mutants 428 s, delta planted faults 2,440 s)
+  and 19,402 s of CPU, so the aim of half an hour is missed. The delta planted
+  faults take most of it, each about 330 s there.
